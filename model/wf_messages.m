@@ -1,0 +1,1062 @@
+-- Wedgefield-HN coherence messages, three agents and two lines in a one-way filter set
+
+const
+  AGENT_COUNT: 3;
+  LINE_COUNT: 2;
+  VALUE_COUNT: 2;
+  ERROR_LIMIT: 1;                  -- uncorrectable filter errors per run
+  FAILURE_LIMIT: 1;                -- agents that may stop answering
+  STALE_QUERY_ANSWER: false;       -- fault: a taken copy answers QUERY from its PUTX
+
+type
+  Agent: scalarset(AGENT_COUNT);
+  Line: scalarset(LINE_COUNT);
+  Value: 0..VALUE_COUNT - 1;
+  Way: 0..1;                       -- way 1 is only ever LOST or a line recovered from it
+  ErrorCount: 0..ERROR_LIMIT;
+  FailureCount: 0..FAILURE_LIMIT;
+
+  CacheState: enum { CS_I, CS_S, CS_E, CS_O, CS_M };
+  RequestOp: enum { REQ_NONE, REQ_GETS, REQ_GETX, REQ_UPG, REQ_PUTX, REQ_SCRUB };
+  SnoopOp: enum { SNP_NONE, SNP_FWD_S, SNP_FWD_X, SNP_INV, SNP_BINV, SNP_QUERY };
+  ResponseIn: enum { RI_NONE, RI_FWDED, RI_NODATA, RI_INV_ACK, RI_BINV_ACK, RI_QUERY, RI_COMP_ACK };
+  ResponseOut: enum { RO_NONE, RO_COMP, RO_COMP_UPG, RO_WB_GO, RO_WB_STALE };
+  DataInKind: enum { DI_NONE, DI_WB, DI_BINV };
+  FilterState: enum { FS_INVALID, FS_S, FS_EM, FS_O, FS_UNKNOWN, FS_LOST };
+  Phase: enum { PH_IDLE, PH_QUERY, PH_REPLAY, PH_SNOOP, PH_ACK, PH_WB, PH_BINV };
+
+  Entry: record
+    state: FilterState;
+    tag: Line;
+    owner: Agent;
+    sharers: array[Agent] of boolean;
+  end;
+
+  Copy: record
+    state: CacheState;
+    value: Value;
+    poison: boolean;
+    pending: RequestOp;
+    requestQueued: boolean;        -- REQ still in the channel
+  end;
+
+  Snoop: record
+    op: SnoopOp;
+    requester: Agent;              -- forwards only
+  end;
+
+  ResponseInMessage: record
+    kind: ResponseIn;
+    state: CacheState;             -- QUERY answer
+  end;
+
+  DataInMessage: record
+    kind: DataInKind;
+    dirty: boolean;                -- data-valid
+    value: Value;
+  end;
+
+  ResponseOutMessage: record
+    kind: ResponseOut;
+    grant: CacheState;             -- COMP only
+  end;
+
+  DataMessage: record
+    valid: boolean;
+    grant: CacheState;             -- DAT out only
+    value: Value;
+    poison: boolean;
+  end;
+
+  Memory: record
+    value: Value;
+    poison: boolean;
+  end;
+
+  Tracker: record
+    phase: Phase;
+    op: RequestOp;
+    requester: Agent;
+    waiting: array[Agent] of boolean;
+    forwardedTo: Agent;
+    ownerData: boolean;            -- owner answered FWDED
+    ownerLost: boolean;            -- forward or BINV timed out
+    grant: CacheState;
+    recoveryWay: Way;              -- UNKNOWN way; undefined for a miss in a LOST set
+    answers: array[Agent] of CacheState;
+    rebuilt: Entry;
+  end;
+
+var
+  copies: array[Agent] of array[Line] of Copy;
+  memory: array[Line] of Memory;
+  latest: array[Line] of Value;
+  filter: array[Way] of Entry;
+  trackers: array[Line] of Tracker;
+  failed: array[Agent] of boolean;          -- agent has stopped
+  failedMask: array[Agent] of boolean;      -- home has timed it out
+  snoops: array[Agent] of array[Line] of Snoop;
+  responsesIn: array[Agent] of array[Line] of ResponseInMessage;
+  dataIn: array[Agent] of array[Line] of DataInMessage;
+  responsesOut: array[Agent] of array[Line] of ResponseOutMessage;
+  dataOut: array[Agent] of array[Line] of DataMessage;
+  forwards: array[Agent] of array[Line] of DataMessage;
+  errors: ErrorCount;
+  failures: FailureCount;
+
+-- ENTRY HELPERS
+
+procedure ClearEntry(var e: Entry);
+begin
+  e.state := FS_INVALID;
+  undefine e.tag;
+  undefine e.owner;
+  for a: Agent do
+    e.sharers[a] := false;
+  end;
+end;
+
+function HasOwner(e: Entry): boolean;
+begin
+  return (e.state = FS_EM | e.state = FS_O) & !isundefined(e.owner);
+end;
+
+function IsOwner(e: Entry; a: Agent): boolean;
+begin
+  if HasOwner(e) then
+    return e.owner = a;
+  endif;
+  return false;
+end;
+
+function Lists(e: Entry; a: Agent): boolean;
+begin
+  if e.state = FS_S | e.state = FS_EM | e.state = FS_O then
+    return e.sharers[a] | IsOwner(e, a);
+  endif;
+  return false;
+end;
+
+function NoSharers(e: Entry): boolean;
+begin
+  return forall a: Agent do !e.sharers[a] end;
+end;
+
+procedure MakeOwner(var e: Entry; l: Line; a: Agent);
+begin
+  ClearEntry(e);
+  e.state := FS_EM;
+  e.tag := l;
+  e.owner := a;
+end;
+
+function Matches(w: Way; l: Line): boolean;
+begin
+  return filter[w].state != FS_INVALID & filter[w].state != FS_LOST & filter[w].tag = l;
+end;
+
+function Present(l: Line): boolean;
+begin
+  return exists w: Way do Matches(w, l) end;
+end;
+
+function LostPresent(): boolean;
+begin
+  return exists w: Way do filter[w].state = FS_LOST end;
+end;
+
+-- Only way 0 takes new lines. An UNKNOWN or busy victim is not eligible.
+function Allocatable(): boolean;
+begin
+  if filter[0].state = FS_INVALID then
+    return true;
+  endif;
+  if filter[0].state = FS_UNKNOWN | filter[0].state = FS_LOST then
+    return false;
+  endif;
+  return trackers[filter[0].tag].phase = PH_IDLE;
+end;
+
+-- MESSAGE HELPERS
+
+procedure SendSnoop(a: Agent; l: Line; op: SnoopOp);
+begin
+  assert snoops[a][l].op = SNP_NONE "second snoop to one agent and line";
+  snoops[a][l].op := op;
+  undefine snoops[a][l].requester;
+end;
+
+procedure Reply(a: Agent; l: Line; kind: ResponseOut);
+begin
+  assert responsesOut[a][l].kind = RO_NONE "second RSP out to one agent and line";
+  responsesOut[a][l].kind := kind;
+  undefine responsesOut[a][l].grant;
+end;
+
+procedure SendMemoryData(a: Agent; l: Line; grant: CacheState; poison: boolean);
+begin
+  assert !dataOut[a][l].valid "second DAT out to one agent and line";
+  dataOut[a][l].valid := true;
+  dataOut[a][l].grant := grant;
+  dataOut[a][l].value := memory[l].value;
+  dataOut[a][l].poison := memory[l].poison | poison;
+end;
+
+procedure SendResponseIn(a: Agent; l: Line; kind: ResponseIn);
+begin
+  assert responsesIn[a][l].kind = RI_NONE "second RSP in from one agent and line";
+  responsesIn[a][l].kind := kind;
+  undefine responsesIn[a][l].state;
+end;
+
+procedure SendDataIn(a: Agent; l: Line; kind: DataInKind; dirty: boolean);
+begin
+  assert dataIn[a][l].kind = DI_NONE "second DAT in from one agent and line";
+  dataIn[a][l].kind := kind;
+  dataIn[a][l].dirty := dirty;
+  if dirty then
+    dataIn[a][l].value := copies[a][l].value;
+  else
+    undefine dataIn[a][l].value;
+  endif;
+end;
+
+procedure Forward(a: Agent; l: Line);
+var
+  requester: Agent;
+begin
+  requester := snoops[a][l].requester;
+  assert !forwards[requester][l].valid "second forward to one requester";
+  forwards[requester][l].valid := true;
+  forwards[requester][l].value := copies[a][l].value;
+  forwards[requester][l].poison := copies[a][l].poison;
+  undefine forwards[requester][l].grant;
+end;
+
+procedure Invalidate(a: Agent; l: Line);
+begin
+  copies[a][l].state := CS_I;
+  undefine copies[a][l].value;
+  copies[a][l].poison := false;
+end;
+
+-- TRACKER HELPERS
+
+procedure Retire(l: Line);
+begin
+  undefine trackers[l];
+  trackers[l].phase := PH_IDLE;
+end;
+
+procedure ClearWaiting(l: Line);
+begin
+  for a: Agent do
+    trackers[l].waiting[a] := false;
+  end;
+end;
+
+function NobodyWaiting(l: Line): boolean;
+begin
+  return forall a: Agent do !trackers[l].waiting[a] end;
+end;
+
+-- Snoops never go to an agent in the failed-agent mask.
+procedure Snoop(l: Line; a: Agent; op: SnoopOp);
+begin
+  if !failedMask[a] then
+    SendSnoop(a, l, op);
+    trackers[l].waiting[a] := true;
+  endif;
+end;
+
+procedure Complete(l: Line);
+var
+  requester: Agent;
+begin
+  alias t: trackers[l] do
+    requester := t.requester;
+    if !isundefined(t.forwardedTo) & t.ownerData then
+      Reply(requester, l, RO_COMP);
+      responsesOut[requester][l].grant := t.grant;
+    elsif t.op = REQ_UPG then
+      Reply(requester, l, RO_COMP_UPG);
+    else
+      SendMemoryData(requester, l, t.grant, t.ownerLost);
+    endif;
+    undefine t;
+    t.phase := PH_ACK;
+    t.requester := requester;
+  end;
+end;
+
+-- Victim line leaves the filter in the same write and is snooped by its own tracker.
+procedure Evict(w: Way);
+var
+  victim: Line;
+begin
+  victim := filter[w].tag;
+  assert trackers[victim].phase = PH_IDLE "victim line busy";
+  undefine trackers[victim];
+  trackers[victim].phase := PH_BINV;
+  trackers[victim].ownerLost := false;
+  ClearWaiting(victim);
+  for a: Agent do
+    if Lists(filter[w], a) then
+      Snoop(victim, a, SNP_BINV);
+    endif;
+  end;
+  if NobodyWaiting(victim) then
+    Retire(victim);
+  endif;
+  ClearEntry(filter[w]);
+end;
+
+-- PROTOCOL TABLE
+
+procedure Serve(l: Line; op: RequestOp; r: Agent; current: Entry; w: Way; write: boolean);
+var
+  next: Entry;
+  owner: Agent;
+begin
+  next := current;
+  next.tag := l;
+  alias t: trackers[l] do
+    undefine t;
+    t.op := op;
+    t.requester := r;
+    t.ownerLost := false;
+    ClearWaiting(l);
+
+    switch op
+    case REQ_PUTX:
+      if IsOwner(current, r) then
+        if current.state = FS_EM | NoSharers(current) then
+          ClearEntry(next);
+        else
+          next.state := FS_S;
+          undefine next.owner;
+        endif;
+        Reply(r, l, RO_WB_GO);
+        t.phase := PH_WB;
+      else
+        Reply(r, l, RO_WB_STALE);
+        Retire(l);
+      endif;
+
+    case REQ_GETS:
+      if current.state = FS_INVALID then
+        MakeOwner(next, l, r);
+        SendMemoryData(r, l, CS_E, false);
+        t.phase := PH_ACK;
+      elsif current.state = FS_S then
+        next.sharers[r] := true;
+        SendMemoryData(r, l, CS_S, false);
+        t.phase := PH_ACK;
+      elsif IsOwner(current, r) then
+        if NoSharers(current) then
+          MakeOwner(next, l, r);
+          SendMemoryData(r, l, CS_E, false);
+        else
+          next.state := FS_S;
+          undefine next.owner;
+          next.sharers[r] := true;
+          SendMemoryData(r, l, CS_S, false);
+        endif;
+        t.phase := PH_ACK;
+      else
+        owner := current.owner;
+        next.state := FS_O;
+        next.sharers[r] := true;
+        t.forwardedTo := owner;
+        t.ownerData := false;
+        t.grant := CS_S;
+        t.phase := PH_SNOOP;
+        if failedMask[owner] then
+          t.ownerLost := true;
+        else
+          Snoop(l, owner, SNP_FWD_S);
+          snoops[owner][l].requester := r;
+        endif;
+      endif;
+
+    case REQ_GETX, REQ_UPG:
+      if op = REQ_UPG & Lists(current, r) then
+        for a: Agent do
+          if a != r & Lists(current, a) then
+            Snoop(l, a, SNP_INV);
+          endif;
+        end;
+      else
+        t.op := REQ_GETX;
+        if HasOwner(current) & !IsOwner(current, r) then
+          owner := current.owner;
+          t.forwardedTo := owner;
+          t.ownerData := false;
+          if failedMask[owner] then
+            t.ownerLost := true;
+          else
+            Snoop(l, owner, SNP_FWD_X);
+            snoops[owner][l].requester := r;
+          endif;
+        endif;
+        for a: Agent do
+          if a != r & current.sharers[a] then
+            Snoop(l, a, SNP_INV);
+          endif;
+        end;
+      endif;
+      MakeOwner(next, l, r);
+      t.grant := CS_M;
+      t.phase := PH_SNOOP;
+      if NobodyWaiting(l) then
+        Complete(l);
+      endif;
+    endswitch;
+  end;
+
+  if write then
+    filter[w] := next;
+  endif;
+end;
+
+procedure Allocate(l: Line; op: RequestOp; r: Agent);
+var
+  none: Entry;
+begin
+  ClearEntry(none);
+  if filter[0].state != FS_INVALID then
+    Evict(0);
+  endif;
+  Serve(l, op, r, none, 0, true);
+end;
+
+-- RECOVERY
+
+procedure StartRecovery(l: Line; op: RequestOp; r: Agent; w: Way; lostMiss: boolean);
+begin
+  alias t: trackers[l] do
+    undefine t;
+    t.phase := PH_QUERY;
+    t.op := op;
+    if op != REQ_SCRUB then
+      t.requester := r;
+    endif;
+    if !lostMiss then
+      t.recoveryWay := w;
+    endif;
+    t.ownerLost := false;
+    ClearWaiting(l);
+    for a: Agent do
+      Snoop(l, a, SNP_QUERY);
+    end;
+  end;
+end;
+
+procedure Rebuild(l: Line);
+var
+  owners: 0..AGENT_COUNT;
+begin
+  alias t: trackers[l] do
+    ClearEntry(t.rebuilt);
+    owners := 0;
+    for a: Agent do
+      if !isundefined(t.answers[a]) then
+        switch t.answers[a]
+        case CS_M, CS_E:
+          owners := owners + 1;
+          t.rebuilt.owner := a;
+          if t.rebuilt.state != FS_O then
+            t.rebuilt.state := FS_EM;
+          endif;
+        case CS_O:
+          owners := owners + 1;
+          t.rebuilt.owner := a;
+          t.rebuilt.state := FS_O;
+        case CS_S:
+          t.rebuilt.sharers[a] := true;
+        else
+        endswitch;
+      endif;
+    end;
+    assert owners <= 1 "QUERY answers name two owners";
+    if owners = 0 & !NoSharers(t.rebuilt) then
+      t.rebuilt.state := FS_S;
+    endif;
+    if t.rebuilt.state = FS_EM then
+      assert NoSharers(t.rebuilt) "QUERY answers give S beside an exclusive copy";
+    endif;
+    if t.rebuilt.state != FS_INVALID then
+      t.rebuilt.tag := l;
+    endif;
+    undefine t.answers;
+    t.phase := PH_REPLAY;
+  end;
+end;
+
+function ReplayReady(l: Line): boolean;
+begin
+  alias t: trackers[l] do
+    if isundefined(t.recoveryWay) & t.rebuilt.state = FS_INVALID & t.op != REQ_PUTX then
+      return Allocatable();
+    endif;
+    return true;
+  end;
+end;
+
+-- INITIAL STATE
+
+startstate "reset"
+begin
+  for l: Line do
+    for a: Agent do
+      copies[a][l].state := CS_I;
+      undefine copies[a][l].value;
+      copies[a][l].poison := false;
+      copies[a][l].pending := REQ_NONE;
+      copies[a][l].requestQueued := false;
+      snoops[a][l].op := SNP_NONE;
+      undefine snoops[a][l].requester;
+      responsesIn[a][l].kind := RI_NONE;
+      undefine responsesIn[a][l].state;
+      dataIn[a][l].kind := DI_NONE;
+      undefine dataIn[a][l].dirty;
+      undefine dataIn[a][l].value;
+      responsesOut[a][l].kind := RO_NONE;
+      undefine responsesOut[a][l].grant;
+      undefine dataOut[a][l];
+      dataOut[a][l].valid := false;
+      undefine forwards[a][l];
+      forwards[a][l].valid := false;
+    end;
+    memory[l].value := 0;
+    memory[l].poison := false;
+    latest[l] := 0;
+    Retire(l);
+  end;
+  for w: Way do
+    ClearEntry(filter[w]);
+  end;
+  for a: Agent do
+    failed[a] := false;
+    failedMask[a] := false;
+  end;
+  errors := 0;
+  failures := 0;
+end;
+
+-- AGENT REQUESTS AND LOCAL ACTIONS
+
+ruleset a: Agent; l: Line do
+  alias c: copies[a][l] do
+
+    rule "agent issues GETS"
+      !failed[a] & c.pending = REQ_NONE & c.state = CS_I
+    ==>
+    begin
+      c.pending := REQ_GETS;
+      c.requestQueued := true;
+    end;
+
+    rule "agent issues GETX"
+      !failed[a] & c.pending = REQ_NONE & c.state = CS_I
+    ==>
+    begin
+      c.pending := REQ_GETX;
+      c.requestQueued := true;
+    end;
+
+    rule "agent issues UPG"
+      !failed[a] & c.pending = REQ_NONE & (c.state = CS_S | c.state = CS_O)
+    ==>
+    begin
+      c.pending := REQ_UPG;
+      c.requestQueued := true;
+    end;
+
+    rule "agent issues PUTX"
+      !failed[a] & c.pending = REQ_NONE & (c.state = CS_M | c.state = CS_O | c.state = CS_E)
+    ==>
+    begin
+      c.pending := REQ_PUTX;
+      c.requestQueued := true;
+    end;
+
+    rule "agent drops a clean line"
+      !failed[a] & c.pending = REQ_NONE & (c.state = CS_S | c.state = CS_E)
+    ==>
+    begin
+      Invalidate(a, l);
+    end;
+
+    ruleset v: Value do
+      rule "agent stores"
+        !failed[a] & c.pending = REQ_NONE & (c.state = CS_M | c.state = CS_E)
+      ==>
+      begin
+        c.state := CS_M;
+        c.value := v;
+        c.poison := false;
+        latest[l] := v;
+      end;
+    end;
+
+    rule "agent stops answering"
+      !failed[a] & failures < FAILURE_LIMIT & c.pending = REQ_NONE
+    ==>
+    begin
+      failed[a] := true;
+      failures := failures + 1;
+    end;
+
+  end;
+end;
+
+-- AGENT SNOOP HANDLING
+
+ruleset a: Agent; l: Line do
+  alias c: copies[a][l]; s: snoops[a][l] do
+
+    rule "agent answers snoop"
+      !failed[a] & s.op != SNP_NONE
+    ==>
+    begin
+      switch s.op
+      case SNP_FWD_S:
+        switch c.state
+        case CS_M, CS_O:
+          Forward(a, l);
+          c.state := CS_O;
+          SendResponseIn(a, l, RI_FWDED);
+        case CS_E:
+          Forward(a, l);
+          c.state := CS_S;
+          SendResponseIn(a, l, RI_FWDED);
+        else
+          SendResponseIn(a, l, RI_NODATA);
+        endswitch;
+
+      case SNP_FWD_X:
+        if c.state = CS_M | c.state = CS_O | c.state = CS_E then
+          Forward(a, l);
+          SendResponseIn(a, l, RI_FWDED);
+        else
+          SendResponseIn(a, l, RI_NODATA);
+        endif;
+        Invalidate(a, l);
+
+      case SNP_INV:
+        assert c.state != CS_M & c.state != CS_E "INV reaches an exclusive copy";
+        Invalidate(a, l);
+        SendResponseIn(a, l, RI_INV_ACK);
+
+      case SNP_BINV:
+        if c.state = CS_M | c.state = CS_O then
+          SendDataIn(a, l, DI_BINV, true);
+        else
+          SendResponseIn(a, l, RI_BINV_ACK);
+        endif;
+        Invalidate(a, l);
+
+      case SNP_QUERY:
+        SendResponseIn(a, l, RI_QUERY);
+        if STALE_QUERY_ANSWER & c.state = CS_I & c.pending = REQ_PUTX then
+          responsesIn[a][l].state := CS_M;
+        else
+          responsesIn[a][l].state := c.state;
+        endif;
+      endswitch;
+      s.op := SNP_NONE;
+      undefine s.requester;
+    end;
+
+  end;
+end;
+
+-- AGENT COMPLETIONS
+
+ruleset a: Agent; l: Line do
+  alias c: copies[a][l]; d: dataOut[a][l]; f: forwards[a][l]; o: responsesOut[a][l] do
+
+    rule "agent takes DAT out"
+      !failed[a] & d.valid
+    ==>
+    begin
+      assert c.pending = REQ_GETS | c.pending = REQ_GETX | c.pending = REQ_UPG "DAT out without a read";
+      assert !c.requestQueued "DAT out before the request was taken";
+      assert d.poison | d.value = latest[l] "grant from memory is stale";
+      c.state := d.grant;
+      c.value := d.value;
+      c.poison := d.poison;
+      c.pending := REQ_NONE;
+      undefine d;
+      d.valid := false;
+      SendResponseIn(a, l, RI_COMP_ACK);
+    end;
+
+    rule "agent takes COMP and forwarded data"
+      !failed[a] & o.kind = RO_COMP & f.valid
+    ==>
+    begin
+      assert c.pending = REQ_GETS | c.pending = REQ_GETX | c.pending = REQ_UPG "COMP without a read";
+      assert f.poison | f.value = latest[l] "forwarded data is stale";
+      c.state := o.grant;
+      c.value := f.value;
+      c.poison := f.poison;
+      c.pending := REQ_NONE;
+      o.kind := RO_NONE;
+      undefine o.grant;
+      undefine f;
+      f.valid := false;
+      SendResponseIn(a, l, RI_COMP_ACK);
+    end;
+
+    rule "agent takes COMP_UPG"
+      !failed[a] & o.kind = RO_COMP_UPG
+    ==>
+    begin
+      assert c.pending = REQ_UPG "COMP_UPG without an upgrade";
+      assert c.state = CS_S | c.state = CS_O "COMP_UPG to a copy already taken";
+      c.state := CS_M;
+      c.pending := REQ_NONE;
+      o.kind := RO_NONE;
+      SendResponseIn(a, l, RI_COMP_ACK);
+    end;
+
+    rule "agent takes WB_GO"
+      !failed[a] & o.kind = RO_WB_GO
+    ==>
+    begin
+      assert c.pending = REQ_PUTX "WB_GO without a writeback";
+      assert c.state != CS_I "WB_GO to an agent without the line";
+      SendDataIn(a, l, DI_WB, c.state = CS_M | c.state = CS_O);
+      if c.poison then
+        dataIn[a][l].dirty := true;
+      endif;
+      Invalidate(a, l);
+      c.pending := REQ_NONE;
+      o.kind := RO_NONE;
+    end;
+
+    rule "agent takes WB_STALE"
+      !failed[a] & o.kind = RO_WB_STALE
+    ==>
+    begin
+      assert c.pending = REQ_PUTX "WB_STALE without a writeback";
+      assert c.state = CS_I "WB_STALE while the agent still holds the line";
+      c.pending := REQ_NONE;
+      o.kind := RO_NONE;
+    end;
+
+    rule "agent sees unexpected COMP"
+      !failed[a] & o.kind = RO_COMP & c.pending != REQ_GETS & c.pending != REQ_GETX & c.pending != REQ_UPG
+    ==>
+    begin
+      error "COMP without a read";
+    end;
+
+    rule "agent sees unexpected forward"
+      !failed[a] & f.valid & c.pending != REQ_GETS & c.pending != REQ_GETX & c.pending != REQ_UPG
+    ==>
+    begin
+      error "forwarded data without a read";
+    end;
+
+  end;
+end;
+
+-- HOME LOOKUP
+
+ruleset r: Agent; l: Line do
+  alias c: copies[r][l] do
+
+    rule "home takes request"
+      c.requestQueued & trackers[l].phase = PH_IDLE
+      & (Present(l) | LostPresent() | c.pending = REQ_PUTX | Allocatable())
+    ==>
+    var
+      none: Entry;
+    begin
+      c.requestQueued := false;
+      ClearEntry(none);
+      if Matches(0, l) | Matches(1, l) then
+        for w: Way do
+          if Matches(w, l) then
+            if filter[w].state = FS_UNKNOWN then
+              StartRecovery(l, c.pending, r, w, false);
+            else
+              Serve(l, c.pending, r, filter[w], w, true);
+            endif;
+          endif;
+        end;
+      elsif LostPresent() then
+        StartRecovery(l, c.pending, r, 0, true);
+      elsif c.pending = REQ_PUTX then
+        Serve(l, REQ_PUTX, r, none, 0, false);
+      else
+        Allocate(l, c.pending, r);
+      endif;
+    end;
+
+  end;
+end;
+
+ruleset w: Way do
+  rule "scrub finds UNKNOWN way"
+    filter[w].state = FS_UNKNOWN & trackers[filter[w].tag].phase = PH_IDLE
+  ==>
+  var
+    anyone: Agent;
+  begin
+    StartRecovery(filter[w].tag, REQ_SCRUB, anyone, w, false);
+  end;
+end;
+
+ruleset l: Line do
+  rule "home replays recovered request"
+    trackers[l].phase = PH_REPLAY & ReplayReady(l)
+  ==>
+  var
+    op: RequestOp;
+    r: Agent;
+    rebuilt: Entry;
+    w: Way;
+  begin
+    op := trackers[l].op;
+    r := trackers[l].requester;
+    rebuilt := trackers[l].rebuilt;
+    if trackers[l].ownerLost then
+      memory[l].poison := true;
+    endif;
+    if !isundefined(trackers[l].recoveryWay) then
+      w := trackers[l].recoveryWay;
+      assert filter[w].state = FS_UNKNOWN & filter[w].tag = l "UNKNOWN way changed under recovery";
+      if op = REQ_SCRUB then
+        filter[w] := rebuilt;
+        Retire(l);
+      else
+        Serve(l, op, r, rebuilt, w, true);
+      endif;
+    elsif rebuilt.state != FS_INVALID then
+      assert filter[1].state = FS_LOST "holders found without a LOST way";
+      Serve(l, op, r, rebuilt, 1, true);
+    elsif op = REQ_PUTX then
+      Serve(l, op, r, rebuilt, 0, false);
+    else
+      Allocate(l, op, r);
+    endif;
+  end;
+end;
+
+-- HOME RESPONSE COLLECTION
+
+ruleset a: Agent; l: Line do
+  alias m: responsesIn[a][l]; t: trackers[l] do
+
+    rule "home takes snoop response"
+      m.kind != RI_NONE & m.kind != RI_COMP_ACK
+    ==>
+    begin
+      if failedMask[a] then
+        -- late answer from an agent already timed out
+        assert m.kind != RI_FWDED "timed-out owner forwarded data";
+      else
+        assert t.phase != PH_IDLE & t.waiting[a] "snoop response nobody waits for";
+        switch m.kind
+        case RI_FWDED, RI_NODATA:
+          assert t.phase = PH_SNOOP & t.forwardedTo = a "forward response from a non-owner";
+          t.ownerData := m.kind = RI_FWDED;
+        case RI_INV_ACK:
+          assert t.phase = PH_SNOOP "INV ack outside a snoop phase";
+        case RI_BINV_ACK:
+          assert t.phase = PH_BINV "BINV ack outside a back-invalidation";
+        case RI_QUERY:
+          assert t.phase = PH_QUERY "QUERY answer outside a recovery";
+          t.answers[a] := m.state;
+        endswitch;
+        t.waiting[a] := false;
+        if NobodyWaiting(l) then
+          switch t.phase
+          case PH_SNOOP:
+            Complete(l);
+          case PH_BINV:
+            if t.ownerLost then
+              memory[l].poison := true;
+            endif;
+            Retire(l);
+          case PH_QUERY:
+            Rebuild(l);
+          endswitch;
+        endif;
+      endif;
+      m.kind := RI_NONE;
+      undefine m.state;
+    end;
+
+    rule "home takes COMP_ACK"
+      m.kind = RI_COMP_ACK
+    ==>
+    begin
+      assert t.phase = PH_ACK & t.requester = a "COMP_ACK nobody waits for";
+      Retire(l);
+      m.kind := RI_NONE;
+    end;
+
+  end;
+end;
+
+ruleset a: Agent; l: Line do
+  alias d: dataIn[a][l]; t: trackers[l] do
+
+    rule "home takes DAT in"
+      d.kind != DI_NONE
+    ==>
+    begin
+      if failedMask[a] then
+        -- late data from an agent already timed out
+      elsif d.kind = DI_WB then
+        assert t.phase = PH_WB & t.requester = a "writeback data nobody waits for";
+        if d.dirty then
+          memory[l].value := d.value;
+          memory[l].poison := copies[a][l].poison;
+        endif;
+        Retire(l);
+      else
+        assert t.phase = PH_BINV & t.waiting[a] "BINV data nobody waits for";
+        memory[l].value := d.value;
+        memory[l].poison := false;
+        t.waiting[a] := false;
+        if NobodyWaiting(l) then
+          if t.ownerLost then
+            memory[l].poison := true;
+          endif;
+          Retire(l);
+        endif;
+      endif;
+      undefine d;
+      d.kind := DI_NONE;
+    end;
+
+  end;
+end;
+
+-- ERRORS AND TIMEOUTS
+
+ruleset w: Way do
+
+  rule "state word uncorrectable"
+    errors < ERROR_LIMIT & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+  ==>
+  begin
+    filter[w].state := FS_UNKNOWN;
+    undefine filter[w].owner;
+    for a: Agent do
+      filter[w].sharers[a] := false;
+    end;
+    errors := errors + 1;
+  end;
+
+  -- The lost tag moves to way 1 so that way 0 stays the allocating way.
+  rule "tag word uncorrectable"
+    errors < ERROR_LIMIT & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+    & (w = 1 | filter[1].state = FS_INVALID)
+  ==>
+  begin
+    ClearEntry(filter[w]);
+    filter[1].state := FS_LOST;
+    errors := errors + 1;
+  end;
+
+end;
+
+ruleset a: Agent; l: Line do
+  alias t: trackers[l] do
+
+    rule "home times out a silent agent"
+      failed[a] & t.phase != PH_IDLE & t.phase != PH_ACK & t.phase != PH_WB & t.waiting[a]
+    ==>
+    begin
+      failedMask[a] := true;
+      t.waiting[a] := false;
+      if snoops[a][l].op = SNP_FWD_S | snoops[a][l].op = SNP_FWD_X
+         | snoops[a][l].op = SNP_BINV | snoops[a][l].op = SNP_QUERY then
+        t.ownerLost := true;
+      endif;
+      snoops[a][l].op := SNP_NONE;
+      undefine snoops[a][l].requester;
+      if NobodyWaiting(l) then
+        switch t.phase
+        case PH_SNOOP:
+          Complete(l);
+        case PH_BINV:
+          memory[l].poison := true;
+          Retire(l);
+        case PH_QUERY:
+          Rebuild(l);
+        endswitch;
+      endif;
+    end;
+
+    rule "home times out writeback data"
+      failed[a] & t.phase = PH_WB & t.requester = a & responsesOut[a][l].kind = RO_WB_GO
+    ==>
+    begin
+      failedMask[a] := true;
+      responsesOut[a][l].kind := RO_NONE;
+      memory[l].poison := true;
+      Retire(l);
+    end;
+
+  end;
+end;
+
+-- INVARIANTS
+
+invariant "single writer or multiple readers"
+  forall l: Line do
+    forall a: Agent do
+      forall b: Agent do
+        a != b & !failed[a] & !failed[b] ->
+          ((copies[a][l].state = CS_M | copies[a][l].state = CS_E) -> copies[b][l].state = CS_I)
+          & (copies[a][l].state = CS_O -> (copies[b][l].state = CS_I | copies[b][l].state = CS_S))
+      end
+    end
+  end;
+
+invariant "every copy holds the latest value"
+  forall l: Line do
+    forall a: Agent do
+      !failed[a] & copies[a][l].state != CS_I -> (copies[a][l].poison | copies[a][l].value = latest[l])
+    end
+  end;
+
+invariant "memory is current unless a dirty copy exists"
+  forall l: Line do
+    (memory[l].poison | memory[l].value = latest[l])
+    | (exists a: Agent do
+         copies[a][l].state = CS_M | copies[a][l].state = CS_O
+         | (forwards[a][l].valid & !forwards[a][l].poison)
+         | (dataIn[a][l].kind != DI_NONE & dataIn[a][l].dirty)
+       end)
+  end;
+
+invariant "every holder is covered"
+  forall l: Line do
+    forall a: Agent do
+      copies[a][l].state != CS_I & !failed[a] ->
+        (exists w: Way do Matches(w, l) & (filter[w].state = FS_UNKNOWN | Lists(filter[w], a)) end)
+        | (!Present(l) & LostPresent())
+        | snoops[a][l].op = SNP_INV | snoops[a][l].op = SNP_FWD_X | snoops[a][l].op = SNP_BINV
+        | (trackers[l].phase = PH_WB & trackers[l].requester = a)
+    end
+  end;
+
+invariant "owner is never a sharer"
+  forall w: Way do
+    HasOwner(filter[w]) -> !filter[w].sharers[filter[w].owner]
+  end;
+
+liveness "every line can go idle"
+  forall l: Line do
+    trackers[l].phase = PH_IDLE
+    & forall a: Agent do failed[a] | copies[a][l].pending = REQ_NONE end
+  end;

@@ -1,0 +1,27 @@
+// Sizes of the large build: 64 agents, 32K-entry 16-way filter, 64 trackers.
+package wf_cfg_pkg;
+
+  localparam bit LargeBuild = 1'b1;
+
+  // AGENTS AND FILTER
+  localparam int unsigned NumAgents = 64;
+  localparam int unsigned SfWays = 16;
+  localparam int unsigned SfSets = 2048;
+
+  // TRACKERS
+  localparam int unsigned NumTrk = 64;
+  localparam int unsigned NumHoffTrk = 1;
+  localparam int unsigned NumBinvTrk = 8;
+  localparam int unsigned NumRcvTrk = 2;
+  localparam int unsigned NumCw = 16;
+  localparam int unsigned WaitDepth = 16;
+
+  // DATA PATH
+  localparam int unsigned WbDepth = 16;
+
+  // CREDITS
+  localparam int unsigned ReqReadCredits = 16;
+  localparam int unsigned ReqWbCredits = 8;
+  localparam int unsigned DatInCredits = 8;
+
+endpackage

@@ -1,0 +1,83 @@
+// One-port RAM of Depth words of Width bits, tiled onto the ASAP7 one-port macros.
+module wf_ram_1p #(
+  parameter int unsigned Depth = 256,
+  parameter int unsigned Width = 256,
+  localparam int unsigned AddrW = $clog2(Depth)
+) (
+  input  logic             clk_i,
+  input  logic             en_i,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] addr_i,
+  input  logic [Width-1:0] wdata_i,
+  output logic [Width-1:0] rdata_o
+);
+
+  // MACRO SHAPE
+  // Narrow words go to the 256x32 macro and shallow ones to 64x256; everything else uses 256x256.
+  localparam int unsigned MacroDepth = (Width <= 32) ? 256 : (Depth <= 64) ? 64 : 256;
+  localparam int unsigned MacroWidth = (Width <= 32) ? 32 : 256;
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowSelW = (Rows > 1) ? $clog2(Rows) : 1;
+
+  logic [Cols*MacroWidth-1:0] wdata_pad;
+  logic [Rows-1:0][Cols*MacroWidth-1:0] rdata_row;
+  logic [MacroAddrW-1:0] macro_addr;
+  logic [RowSelW-1:0] row_sel;
+  logic [RowSelW-1:0] row_sel_q;
+
+  assign wdata_pad = {{(Cols * MacroWidth - Width) {1'b0}}, wdata_i};
+  assign macro_addr = MacroAddrW'(addr_i);
+
+  if (Rows > 1) begin : g_row_sel
+    assign row_sel = addr_i[AddrW-1:MacroAddrW];
+  end else begin : g_one_row
+    assign row_sel = '0;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      row_sel_q <= row_sel;
+    end
+  end
+
+  // TILES
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    logic row_en;
+    assign row_en = en_i && (row_sel == RowSelW'(r));
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      if (MacroWidth == 32) begin : g_256x32
+        fakeram7_256x32 u_macro (
+          .clk     (clk_i),
+          .ce_in   (row_en),
+          .we_in   (we_i),
+          .addr_in (macro_addr),
+          .wd_in   (wdata_pad[c*MacroWidth+:MacroWidth]),
+          .rd_out  (rdata_row[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (MacroDepth == 64) begin : g_64x256
+        fakeram7_64x256 u_macro (
+          .clk     (clk_i),
+          .ce_in   (row_en),
+          .we_in   (we_i),
+          .addr_in (macro_addr),
+          .wd_in   (wdata_pad[c*MacroWidth+:MacroWidth]),
+          .rd_out  (rdata_row[r][c*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_256x256
+        fakeram7_256x256 u_macro (
+          .clk     (clk_i),
+          .ce_in   (row_en),
+          .we_in   (we_i),
+          .addr_in (macro_addr),
+          .wd_in   (wdata_pad[c*MacroWidth+:MacroWidth]),
+          .rd_out  (rdata_row[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+  end
+
+  assign rdata_o = rdata_row[row_sel_q][Width-1:0];
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/wf_cfg_small_pkg.sv
+rtl/wf_pkg.sv
