@@ -1,0 +1,223 @@
+// Hazard CAM with one slot per home index: line, set and way of every tracker and completion-wait entry.
+`include "wf_assert.svh"
+
+module wf_hazard_cam
+  import wf_pkg::*;
+  import wf_cfg_pkg::*;
+#(
+    localparam int unsigned NumLookups = NumReqClasses
+) (
+    input  logic                                         clk_i,
+    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                         rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // allocation from ingress
+    input  logic                                         alloc_valid_i,
+    input  alloc_kind_e                                  alloc_kind_i,
+    input  trk_t                                         alloc_trk_i,
+    input  local_addr_t                                  alloc_line_i,
+    input  set_t                                         alloc_set_i,
+    input  way_t                                         alloc_way_i,
+    input  logic                                         alloc_way_valid_i,
+    // lookup results
+    input  logic                                         res_valid_i,
+    // Only the slot fields of a result are used here.
+    // verilator lint_off UNUSEDSIGNAL
+    input  sf_result_t                                   res_i,
+    // verilator lint_on UNUSEDSIGNAL
+    // moves, releases and new waiters
+    input  logic        [           1:0]                 move_valid_i,
+    input  trk_t        [           1:0]                 move_trk_i,
+    input  logic        [           1:0][       CwW-1:0] move_cw_i,
+    input  logic        [NumHomeIdx-1:0]                 rel_fast_i,
+    input  logic                                         rel_valid_i,
+    input  home_idx_t                                    rel_idx_i,
+    input  logic        [NumHomeIdx-1:0]                 waiter_set_i,
+    // lookups
+    input  local_addr_t [NumLookups-1:0]                 lookup_line_i,
+    output logic        [NumLookups-1:0][NumHomeIdx-1:0] match_o,
+    // released slot
+    output local_addr_t                                  rel_line_o,
+    output set_t                                         rel_set_o,
+    output way_t                                         rel_way_o,
+    output logic                                         rel_way_valid_o,
+    // held ways
+    input  set_t                                         held_set_i,
+    output way_mask_t                                    held_ways_o,
+    output logic        [NumHomeIdx-1:0]                 holder_waiter_o
+);
+
+  function automatic home_idx_t trk_slot(trk_t trk);
+    return home_idx_t'(trk);
+  endfunction
+
+  function automatic home_idx_t cw_slot(logic [CwW-1:0] cw);
+    return home_idx_t'(NumTrk) + home_idx_t'(cw);
+  endfunction
+
+  logic [NumHomeIdx-1:0] valid_q;
+  logic [NumHomeIdx-1:0] valid_d;
+  logic [NumHomeIdx-1:0] way_valid_q;
+  logic [NumHomeIdx-1:0] way_valid_d;
+  logic [NumHomeIdx-1:0] binv_q;  // slot holds a victim line for back-invalidation
+  logic [NumHomeIdx-1:0] binv_d;
+  logic [NumHomeIdx-1:0] waiter_q;
+  logic [NumHomeIdx-1:0] waiter_d;
+  local_addr_t [NumHomeIdx-1:0] line_q;
+  local_addr_t [NumHomeIdx-1:0] line_d;
+  set_t [NumHomeIdx-1:0] set_q;
+  set_t [NumHomeIdx-1:0] set_d;
+  way_t [NumHomeIdx-1:0] way_q;
+  way_t [NumHomeIdx-1:0] way_d;
+
+  logic [NumHomeIdx-1:0] released;
+  logic [NumHomeIdx-1:0] cleared;
+  logic res_done;
+  logic alloc_write;
+
+  assign res_done = res_valid_i && res_i.outcome == RES_DONE &&
+      (res_i.kind == OP_REQ || res_i.kind == OP_REBUILD);
+  assign alloc_write = alloc_valid_i && alloc_kind_i != ALLOC_ERROR;
+
+  // RELEASES THIS CYCLE
+  // A slot released this cycle no longer matches, so a request admitted now sees its line free
+  // instead of queueing behind a holder that is leaving.
+  always_comb begin
+    released = rel_fast_i;
+    if (rel_valid_i) begin
+      released[rel_idx_i] = 1'b1;
+    end
+    cleared = released;
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (move_valid_i[k]) begin
+        cleared[trk_slot(move_trk_i[k])] = 1'b1;
+      end
+    end
+  end
+
+  // LOOKUPS
+  always_comb begin
+    for (int unsigned l = 0; l < NumLookups; l++) begin
+      for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+        match_o[l][s] = valid_q[s] && !released[s] && line_q[s] == lookup_line_i[l];
+      end
+    end
+  end
+
+  assign rel_line_o = line_q[rel_idx_i];
+  assign rel_set_o = set_q[rel_idx_i];
+  assign rel_way_o = way_q[rel_idx_i];
+  assign rel_way_valid_o = way_valid_q[rel_idx_i];
+  assign holder_waiter_o = waiter_q & valid_q;
+
+  // HELD WAYS
+  always_comb begin
+    held_ways_o = '0;
+    for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+      if (valid_q[s] && way_valid_q[s] && set_q[s] == held_set_i) begin
+        held_ways_o[way_q[s]] = 1'b1;
+      end
+    end
+  end
+
+  // SLOT UPDATE
+  always_comb begin
+    valid_d     = valid_q & ~cleared;
+    way_valid_d = way_valid_q;
+    binv_d      = binv_q;
+    waiter_d    = (waiter_q | waiter_set_i) & ~cleared;
+    line_d      = line_q;
+    set_d       = set_q;
+    way_d       = way_q;
+
+    if (res_done) begin
+      set_d[trk_slot(res_i.trk)]       = res_i.set;
+      way_d[trk_slot(res_i.trk)]       = res_i.way;
+      way_valid_d[trk_slot(res_i.trk)] = res_i.way_valid;
+    end
+
+    if (res_valid_i && res_i.binv_valid) begin
+      valid_d[trk_slot(res_i.binv_trk)]     = 1'b1;
+      binv_d[trk_slot(res_i.binv_trk)]      = 1'b1;
+      waiter_d[trk_slot(res_i.binv_trk)]    = 1'b0;
+      line_d[trk_slot(res_i.binv_trk)]      = res_i.binv_addr;
+      set_d[trk_slot(res_i.binv_trk)]       = res_i.set;
+      way_valid_d[trk_slot(res_i.binv_trk)] = 1'b0;
+    end
+
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (move_valid_i[k]) begin
+        valid_d[cw_slot(move_cw_i[k])] = 1'b1;
+        binv_d[cw_slot(move_cw_i[k])] = 1'b0;
+        waiter_d[cw_slot(move_cw_i[k])] = waiter_q[trk_slot(move_trk_i[k])] |
+            waiter_set_i[trk_slot(move_trk_i[k])];
+        line_d[cw_slot(move_cw_i[k])] = line_q[trk_slot(move_trk_i[k])];
+        set_d[cw_slot(move_cw_i[k])] = set_q[trk_slot(move_trk_i[k])];
+        way_d[cw_slot(move_cw_i[k])] = way_q[trk_slot(move_trk_i[k])];
+        way_valid_d[cw_slot(move_cw_i[k])] = way_valid_q[trk_slot(move_trk_i[k])];
+      end
+    end
+
+    // A line taken by hand-off may still have waiters behind it, so its waiter flag is set.
+    if (alloc_write) begin
+      valid_d[trk_slot(alloc_trk_i)]     = 1'b1;
+      binv_d[trk_slot(alloc_trk_i)]      = 1'b0;
+      waiter_d[trk_slot(alloc_trk_i)]    = alloc_kind_i == ALLOC_HANDOFF;
+      line_d[trk_slot(alloc_trk_i)]      = alloc_line_i;
+      set_d[trk_slot(alloc_trk_i)]       = alloc_set_i;
+      way_d[trk_slot(alloc_trk_i)]       = alloc_way_i;
+      way_valid_d[trk_slot(alloc_trk_i)] = alloc_way_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q     <= '0;
+      way_valid_q <= '0;
+      binv_q      <= '0;
+      waiter_q    <= '0;
+    end else begin
+      valid_q     <= valid_d;
+      way_valid_q <= way_valid_d;
+      binv_q      <= binv_d;
+      waiter_q    <= waiter_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    line_q <= line_d;
+    set_q  <= set_d;
+    way_q  <= way_d;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic alloc_dup_line;
+  logic alloc_busy_slot;
+  always_comb begin
+    alloc_dup_line = 1'b0;
+    for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+      if (valid_q[s] && !cleared[s] && !binv_q[s] && line_q[s] == alloc_line_i &&
+          home_idx_t'(s) != home_idx_t'(alloc_trk_i)) begin
+        alloc_dup_line = 1'b1;
+      end
+    end
+    alloc_busy_slot = valid_q[trk_slot(alloc_trk_i)] && !cleared[trk_slot(alloc_trk_i)] &&
+        !(rel_valid_i && rel_idx_i == home_idx_t'(alloc_trk_i));
+  end
+
+  `WF_ASSERT_NEVER(
+      a_alloc_dup_line,
+      alloc_write && alloc_dup_line && !(res_valid_i && res_i.binv_valid && res_i.binv_addr == alloc_line_i))
+  `WF_ASSERT_NEVER(a_alloc_busy_slot, alloc_write && alloc_busy_slot)
+  `WF_ASSERT_NEVER(a_binv_busy_slot, res_valid_i && res_i.binv_valid && valid_q[trk_slot(
+                   res_i.binv_trk)] && !cleared[trk_slot(res_i.binv_trk)])
+  `WF_ASSERT_NEVER(a_move_to_busy, move_valid_i[0] && valid_q[cw_slot(move_cw_i[0])])
+  `WF_ASSERT_NEVER(a_move_to_busy1, move_valid_i[1] && valid_q[cw_slot(move_cw_i[1])])
+  `WF_ASSERT_NEVER(a_move_same_cw, move_valid_i == 2'b11 && move_cw_i[0] == move_cw_i[1])
+  `WF_ASSERT_NEVER(a_move_from_empty, (move_valid_i[0] && !valid_q[trk_slot(move_trk_i[0]
+                   )]) || (move_valid_i[1] && !valid_q[trk_slot(move_trk_i[1])]))
+`endif
+
+endmodule

@@ -1,0 +1,70 @@
+// Flop FIFO for one request class, sized by the class credits.
+`include "wf_assert.svh"
+
+module wf_req_fifo
+  import wf_pkg::*;
+#(
+    parameter  int unsigned Depth = 16,
+    localparam int unsigned PtrW  = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CntW  = $clog2(Depth + 1)
+) (
+    input  logic      clk_i,
+    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
+    // verilator lint_off SYNCASYNCNET
+    input  logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic      push_i,
+    input  req_flit_t push_data_i,
+    input  logic      pop_i,
+    output logic      valid_o,
+    output req_flit_t head_o,
+    output logic      full_o
+);
+
+  req_flit_t [Depth-1:0] mem_q;
+  logic [PtrW-1:0] wr_ptr_q;
+  logic [PtrW-1:0] rd_ptr_q;
+  logic [CntW-1:0] count_q;
+
+  function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign valid_o = count_q != '0;
+  assign full_o  = count_q == CntW'(Depth);
+  assign head_o  = mem_q[rd_ptr_q];
+
+  // POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_ptr_q <= '0;
+      rd_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (push_i) begin
+        wr_ptr_q <= ptr_inc(wr_ptr_q);
+      end
+      if (pop_i) begin
+        rd_ptr_q <= ptr_inc(rd_ptr_q);
+      end
+      if (push_i && !pop_i) begin
+        count_q <= count_q + 1'b1;
+      end else if (pop_i && !push_i) begin
+        count_q <= count_q - 1'b1;
+      end
+    end
+  end
+
+  // STORAGE
+  always_ff @(posedge clk_i) begin
+    if (push_i) begin
+      mem_q[wr_ptr_q] <= push_data_i;
+    end
+  end
+
+  // ASSERTIONS
+  `WF_ASSERT_NEVER(a_overflow, push_i && full_o)
+  `WF_ASSERT_NEVER(a_underflow, pop_i && !valid_o)
+  `WF_ASSERT(a_count_range, count_q <= CntW'(Depth))
+
+endmodule

@@ -1,0 +1,474 @@
+// Request ingress: class FIFOs with credit return, hazard CAM, wait queue, tracker allocation and hand-off.
+`include "wf_assert.svh"
+
+module wf_req_ingress
+  import wf_pkg::*;
+  import wf_cfg_pkg::*;
+(
+    input  logic                                     clk_i,
+    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
+    // verilator lint_off SYNCASYNCNET
+    input  logic                                     rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  slice_id_t                                slice_id_i,
+    input  logic                                     init_done_i,
+    // REQ channel
+    input  logic                                     req_valid_i,
+    input  req_flit_t                                req_i,
+    output logic        [NumReqClasses-1:0]          req_crd_rtn_o,
+    // tracker allocation
+    input  trk_mask_t                                gen_free_i,
+    input  logic                                     hoff_free_i,
+    output logic                                     alloc_valid_o,
+    output alloc_kind_e                              alloc_kind_o,
+    output trk_t                                     alloc_trk_o,
+    output req_flit_t                                alloc_req_o,
+    output set_t                                     alloc_set_o,
+    output way_t                                     alloc_way_o,
+    output logic                                     alloc_way_valid_o,
+    output logic                                     alloc_reuse_o,
+    // op register to the pipeline
+    output logic                                     new_op_valid_o,
+    output sf_op_t                                   new_op_o,
+    input  logic                                     new_op_ready_i,
+    // lookup results and held ways
+    input  logic                                     res_valid_i,
+    input  sf_result_t                               res_i,
+    input  set_t                                     held_set_i,
+    output way_mask_t                                held_ways_o,
+    // releases and moves
+    input  logic                                     rel_valid_i,
+    input  home_idx_t                                rel_idx_i,
+    input  logic        [   NumHomeIdx-1:0]          rel_fast_i,
+    output logic        [   NumHomeIdx-1:0]          holder_waiter_o,
+    input  logic        [              1:0]          move_valid_i,
+    input  trk_t        [              1:0]          move_trk_i,
+    input  logic        [              1:0][CwW-1:0] move_cw_i,
+    // errors
+    output logic                                     err_valid_o,
+    output err_evt_t                                 err_o
+);
+
+  localparam int unsigned MaxCredits = (ReqReadCredits > ReqWbCredits) ? ReqReadCredits : ReqWbCredits;
+  localparam int unsigned CrdW = $clog2(MaxCredits + 1);
+  localparam int unsigned WqIdxW = $clog2(WaitDepth);
+  localparam int unsigned ClassW = 1;
+  localparam int unsigned CamLookups = NumReqClasses;
+
+  // PRIORITY HELPERS
+  function automatic trk_mask_t trk_lowest(trk_mask_t value);
+    trk_mask_t acc;
+    acc = value;
+    for (int unsigned shift = 1; shift < NumTrk; shift = shift << 1) begin
+      acc = acc | (acc << shift);
+    end
+    return value & ~(acc << 1);
+  endfunction
+
+  function automatic trk_t trk_encode(trk_mask_t onehot);
+    trk_t idx;
+    idx = '0;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      if (onehot[i]) begin
+        idx = idx | trk_t'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  function automatic logic [WaitDepth-1:0] wq_lowest(logic [WaitDepth-1:0] value);
+    logic [WaitDepth-1:0] acc;
+    acc = value;
+    for (int unsigned shift = 1; shift < WaitDepth; shift = shift << 1) begin
+      acc = acc | (acc << shift);
+    end
+    return value & ~(acc << 1);
+  endfunction
+
+  function automatic logic [WqIdxW-1:0] wq_encode(logic [WaitDepth-1:0] onehot);
+    logic [WqIdxW-1:0] idx;
+    idx = '0;
+    for (int unsigned i = 0; i < WaitDepth; i++) begin
+      if (onehot[i]) begin
+        idx = idx | WqIdxW'(i);
+      end
+    end
+    return idx;
+  endfunction
+
+  // CLASS FIFOS
+  logic [NumReqClasses-1:0] fifo_push;
+  logic [NumReqClasses-1:0] fifo_pop;
+  logic [NumReqClasses-1:0] head_valid;
+  req_flit_t [NumReqClasses-1:0] head;
+  logic [NumReqClasses-1:0] fifo_full;
+
+  assign fifo_push[CLASS_READ] = req_valid_i && req_i.op != REQ_PUTX;
+  assign fifo_push[CLASS_WB]   = req_valid_i && req_i.op == REQ_PUTX;
+
+  wf_req_fifo #(
+      .Depth(ReqReadCredits)
+  ) u_read_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fifo_push[CLASS_READ]),
+      .push_data_i(req_i),
+      .pop_i      (fifo_pop[CLASS_READ]),
+      .valid_o    (head_valid[CLASS_READ]),
+      .head_o     (head[CLASS_READ]),
+      .full_o     (fifo_full[CLASS_READ])
+  );
+
+  wf_req_fifo #(
+      .Depth(ReqWbCredits)
+  ) u_wb_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (fifo_push[CLASS_WB]),
+      .push_data_i(req_i),
+      .pop_i      (fifo_pop[CLASS_WB]),
+      .valid_o    (head_valid[CLASS_WB]),
+      .head_o     (head[CLASS_WB]),
+      .full_o     (fifo_full[CLASS_WB])
+  );
+
+  // CREDIT RETURN
+  // Each class owes its full depth after reset and returns it one credit per cycle once the
+  // filter is initialized, then one credit per entry popped.
+  logic [NumReqClasses-1:0][CrdW-1:0] owed_q;
+  logic [NumReqClasses-1:0] crd_rtn;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumReqClasses; c++) begin
+      crd_rtn[c] = init_done_i && owed_q[c] != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q[CLASS_READ] <= CrdW'(ReqReadCredits);
+      owed_q[CLASS_WB]   <= CrdW'(ReqWbCredits);
+    end else begin
+      for (int unsigned c = 0; c < NumReqClasses; c++) begin
+        owed_q[c] <= owed_q[c] - CrdW'(crd_rtn[c]) + CrdW'(fifo_pop[c]);
+      end
+    end
+  end
+
+  assign req_crd_rtn_o = crd_rtn;
+
+  // HAZARD CAM AND WAIT QUEUE
+  local_addr_t [CamLookups-1:0] head_line;
+  logic [CamLookups-1:0][NumHomeIdx-1:0] cam_match;
+  local_addr_t rel_line;
+  set_t rel_set;
+  way_t rel_way;
+  logic rel_way_valid;
+  way_mask_t cam_held_ways;
+  logic [NumHomeIdx-1:0] waiter_set;
+
+  logic [WaitDepth-1:0] wq_valid;
+  logic [WaitDepth-1:0] wq_holding;
+  req_flit_t [WaitDepth-1:0] wq_req;
+  set_t [WaitDepth-1:0] wq_set;
+  way_t [WaitDepth-1:0] wq_way;
+  logic [WaitDepth-1:0] wq_way_valid;
+  logic wq_full;
+  logic wq_push;
+  logic wq_remove;
+  logic [WqIdxW-1:0] wq_remove_idx;
+  logic wq_hold;
+
+  always_comb begin
+    for (int unsigned c = 0; c < CamLookups; c++) begin
+      head_line[c] = line_local(head[c].addr);
+    end
+  end
+
+  wf_hazard_cam u_hazard_cam (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid_o),
+      .alloc_kind_i     (alloc_kind_o),
+      .alloc_trk_i      (alloc_trk_o),
+      .alloc_line_i     (line_local(alloc_req_o.addr)),
+      .alloc_set_i      (alloc_set_o),
+      .alloc_way_i      (alloc_way_o),
+      .alloc_way_valid_i(alloc_way_valid_o),
+      .res_valid_i      (res_valid_i),
+      .res_i            (res_i),
+      .move_valid_i     (move_valid_i),
+      .move_trk_i       (move_trk_i),
+      .move_cw_i        (move_cw_i),
+      .rel_fast_i       (rel_fast_i),
+      .rel_valid_i      (rel_valid_i),
+      .rel_idx_i        (rel_idx_i),
+      .waiter_set_i     (waiter_set),
+      .lookup_line_i    (head_line),
+      .match_o          (cam_match),
+      .rel_line_o       (rel_line),
+      .rel_set_o        (rel_set),
+      .rel_way_o        (rel_way),
+      .rel_way_valid_o  (rel_way_valid),
+      .held_set_i       (held_set_i),
+      .held_ways_o      (cam_held_ways),
+      .holder_waiter_o  (holder_waiter_o)
+  );
+
+  // ADMISSION CHECKS
+  logic gen_any;
+  trk_t gen_pick;
+  logic any_holding;
+  logic block_alloc;
+  logic op_reg_free;
+  logic [NumReqClasses-1:0] head_bad;
+  logic [NumReqClasses-1:0] head_held;
+  logic [NumReqClasses-1:0] head_ok;
+  logic [NumReqClasses-1:0][WaitDepth-1:0] wq_hit;
+
+  assign gen_any = |gen_free_i;
+  assign gen_pick = trk_encode(trk_lowest(gen_free_i));
+  assign any_holding = |wq_holding;
+  // Hand-offs and line-holding waiters come first, so a new allocation waits for any cycle
+  // with a release on rel_valid_i even when no waiter turns out to match.
+  assign block_alloc = rel_valid_i || any_holding;
+  assign op_reg_free = !new_op_valid_o || new_op_ready_i;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumReqClasses; c++) begin
+      for (int unsigned w = 0; w < WaitDepth; w++) begin
+        wq_hit[c][w] = wq_valid[w] && line_local(wq_req[w].addr) == head_line[c];
+      end
+      head_bad[c]  = line_slice(head[c].addr) != slice_id_i || head[c].op > REQ_PUTX;
+      head_held[c] = (|cam_match[c]) || (|wq_hit[c]);
+      if (!head_valid[c]) begin
+        head_ok[c] = 1'b0;
+      end else if (head_bad[c]) begin
+        head_ok[c] = gen_any && !block_alloc;
+      end else if (head_held[c]) begin
+        head_ok[c] = !wq_full;
+      end else begin
+        head_ok[c] = gen_any && !block_alloc && op_reg_free;
+      end
+    end
+  end
+
+  // CLASS ARBITER
+  logic admit;
+  logic [NumReqClasses-1:0] class_gnt;
+  logic [ClassW-1:0] class_sel;
+  logic admit_bad;
+  logic admit_held;
+  logic admit_new;
+  req_flit_t admit_req;
+
+  wf_rr_arb #(
+      .N(NumReqClasses)
+  ) u_class_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (head_ok),
+      .advance_i(admit),
+      .valid_o  (admit),
+      .gnt_o    (class_gnt),
+      .idx_o    (class_sel)
+  );
+
+  assign fifo_pop = class_gnt;
+  assign admit_req = head[class_sel];
+  assign admit_bad = admit && head_bad[class_sel];
+  assign admit_held = admit && !head_bad[class_sel] && head_held[class_sel];
+  assign admit_new = admit && !head_bad[class_sel] && !head_held[class_sel];
+  assign waiter_set = admit_held ? cam_match[class_sel] : '0;
+  assign wq_push = admit_held;
+
+  // HAND-OFF ON RELEASE
+  logic [WaitDepth-1:0] rel_match;
+  logic [WaitDepth-1:0] rel_onehot;
+  logic [WqIdxW-1:0] rel_pick;
+  logic rel_hit;
+  logic rel_reuse;
+  logic rel_take;
+
+  always_comb begin
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      rel_match[w] = wq_valid[w] && !wq_holding[w] && line_local(wq_req[w].addr) == rel_line;
+    end
+  end
+
+  assign rel_onehot = wq_lowest(rel_match);
+  assign rel_pick = wq_encode(rel_onehot);
+  assign rel_hit = rel_valid_i && (|rel_match);
+  assign rel_reuse = rel_idx_i < home_idx_t'(NumGenTrk);
+  assign rel_take = rel_hit && (rel_reuse || gen_any || hoff_free_i);
+  assign wq_hold = rel_hit && !rel_take;
+
+  // LINE-HOLDING WAITER TAKES A TRACKER
+  logic [WaitDepth-1:0] hold_onehot;
+  logic [WqIdxW-1:0] hold_pick;
+  logic hold_take;
+
+  assign hold_onehot = wq_lowest(wq_holding);
+  assign hold_pick = wq_encode(hold_onehot);
+  assign hold_take = !rel_valid_i && any_holding && (gen_any || hoff_free_i);
+
+  assign wq_remove = rel_take || hold_take;
+  assign wq_remove_idx = rel_take ? rel_pick : hold_pick;
+
+  wf_wait_queue u_wait_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (wq_push),
+      .push_req_i      (admit_req),
+      .remove_i        (wq_remove),
+      .remove_idx_i    (wq_remove_idx),
+      .hold_i          (wq_hold),
+      .hold_idx_i      (rel_pick),
+      .hold_set_i      (rel_set),
+      .hold_way_i      (rel_way),
+      .hold_way_valid_i(rel_way_valid),
+      .valid_o         (wq_valid),
+      .holding_o       (wq_holding),
+      .req_o           (wq_req),
+      .set_o           (wq_set),
+      .way_o           (wq_way),
+      .way_valid_o     (wq_way_valid),
+      .full_o          (wq_full)
+  );
+
+  // ALLOCATION
+  trk_t handoff_trk;
+
+  assign handoff_trk = gen_any ? gen_pick : trk_t'(HoffTrkBase);
+
+  always_comb begin
+    alloc_valid_o     = 1'b0;
+    alloc_kind_o      = ALLOC_NEW;
+    alloc_trk_o       = gen_pick;
+    alloc_req_o       = admit_req;
+    alloc_set_o       = local_set(line_local(admit_req.addr));
+    alloc_way_o       = '0;
+    alloc_way_valid_o = 1'b0;
+    alloc_reuse_o     = 1'b0;
+    if (rel_take) begin
+      alloc_valid_o     = 1'b1;
+      alloc_kind_o      = ALLOC_HANDOFF;
+      alloc_trk_o       = rel_reuse ? trk_t'(rel_idx_i) : handoff_trk;
+      alloc_req_o       = wq_req[rel_pick];
+      alloc_set_o       = rel_set;
+      alloc_way_o       = rel_way;
+      alloc_way_valid_o = rel_way_valid;
+      alloc_reuse_o     = rel_reuse;
+    end else if (hold_take) begin
+      alloc_valid_o     = 1'b1;
+      alloc_kind_o      = ALLOC_HANDOFF;
+      alloc_trk_o       = handoff_trk;
+      alloc_req_o       = wq_req[hold_pick];
+      alloc_set_o       = wq_set[hold_pick];
+      alloc_way_o       = wq_way[hold_pick];
+      alloc_way_valid_o = wq_way_valid[hold_pick];
+    end else if (admit_new || admit_bad) begin
+      alloc_valid_o = 1'b1;
+      alloc_kind_o  = admit_bad ? ALLOC_ERROR : ALLOC_NEW;
+    end
+  end
+
+  // OP REGISTER
+  logic   new_op_valid_q;
+  sf_op_t new_op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_op_valid_q <= 1'b0;
+    end else if (admit_new) begin
+      new_op_valid_q <= 1'b1;
+    end else if (new_op_ready_i) begin
+      new_op_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit_new) begin
+      new_op_q       <= '0;
+      new_op_q.kind  <= OP_REQ;
+      new_op_q.trk   <= gen_pick;
+      new_op_q.op    <= admit_req.op;
+      new_op_q.agent <= admit_req.src;
+      new_op_q.txn   <= admit_req.txn;
+      new_op_q.addr  <= line_local(admit_req.addr);
+    end
+  end
+
+  assign new_op_valid_o = new_op_valid_q;
+  assign new_op_o = new_op_q;
+
+  // HELD WAYS
+  always_comb begin
+    held_ways_o = cam_held_ways;
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      if (wq_holding[w] && wq_way_valid[w] && wq_set[w] == held_set_i) begin
+        held_ways_o[wq_way[w]] = 1'b1;
+      end
+    end
+  end
+
+  // ERROR EVENT
+  logic err_valid_q;
+  err_evt_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= 1'b0;
+    end else begin
+      err_valid_q <= admit_bad;
+    end
+  end
+
+  // The syndrome holds the opcode in [2:0] and a slice mismatch in bit 3.
+  always_ff @(posedge clk_i) begin
+    if (admit_bad) begin
+      err_q          <= '0;
+      err_q.cls      <= ERR_REQ;
+      err_q.syndrome <= {4'b0, line_slice(admit_req.addr) != slice_id_i, 3'(admit_req.op)};
+      err_q.addr     <= admit_req.addr;
+      err_q.agent    <= admit_req.src;
+      err_q.idx      <= home_idx_t'(gen_pick);
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o = err_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [WaitDepth-1:0] older_same_line;
+
+  always_comb begin
+    older_same_line = '0;
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      older_same_line[w] = wq_valid[w] && WqIdxW'(w) < wq_remove_idx &&
+          line_local(wq_req[w].addr) == line_local(wq_req[wq_remove_idx].addr);
+    end
+  end
+
+  `WF_ASSERT(a_one_alloc, $onehot0({rel_take, hold_take, admit_new, admit_bad}))
+  `WF_ASSERT(a_one_admit, $onehot0(fifo_pop))
+  `WF_ASSERT_NEVER(
+      a_alloc_not_free,
+      alloc_valid_o && !alloc_reuse_o && !gen_free_i[alloc_trk_o] && !(alloc_kind_o == ALLOC_HANDOFF && alloc_trk_o == trk_t'(HoffTrkBase) && hoff_free_i))
+  `WF_ASSERT_NEVER(
+      a_new_uses_general,
+      alloc_valid_o && alloc_kind_o != ALLOC_HANDOFF && alloc_trk_o >= trk_t'(NumGenTrk))
+  `WF_ASSERT_NEVER(a_reuse_general, alloc_reuse_o && rel_idx_i >= home_idx_t'(NumGenTrk))
+  `WF_ASSERT_NEVER(a_wq_order, wq_remove && (|older_same_line))
+  `WF_ASSERT_NEVER(
+      a_crd_owed,
+      owed_q[CLASS_READ] > CrdW'(ReqReadCredits) || owed_q[CLASS_WB] > CrdW'(ReqWbCredits))
+  `WF_ASSERT_NEVER(a_req_before_init, req_valid_i && !init_done_i)
+  `WF_ASSERT(a_new_op_stable, new_op_valid_o && !new_op_ready_i |=> new_op_valid_o && $stable
+                              (new_op_o))
+  `WF_ASSERT_NEVER(a_new_op_overwrite, admit_new && new_op_valid_o && !new_op_ready_i)
+  `WF_ASSERT_NEVER(a_fifo_overflow, (fifo_push & fifo_full & ~fifo_pop) != '0)
+`endif
+
+endmodule
