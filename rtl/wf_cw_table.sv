@@ -1,0 +1,124 @@
+// Completion-wait entries: keep a completed read's line blocked until its COMP_ACK.
+`include "wf_assert.svh"
+
+module wf_cw_table
+  import wf_pkg::*;
+  import wf_cfg_pkg::*;
+(
+    input  logic                             clk_i,
+    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
+    // verilator lint_off SYNCASYNCNET
+    input  logic                             rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // allocation, up to two per cycle
+    input  logic        [      1:0]          alloc_valid_i,
+    input  logic        [      1:0][CwW-1:0] alloc_cw_i,
+    input  agent_t      [      1:0]          alloc_agent_i,
+    input  local_addr_t [      1:0]          alloc_addr_i,
+    // acknowledge and release
+    input  logic        [NumCw-1:0]          comp_ack_i,
+    input  logic        [NumCw-1:0]          holder_waiter_i,
+    input  logic        [NumCw-1:0]          rel_load_i,
+    input  logic        [NumCw-1:0]          rel_present_i,
+    input  logic        [NumCw-1:0]          svc_load_i,
+    input  logic                             tick_i,
+    input  logic                             timeout_en_i,
+    output logic        [NumCw-1:0]          free_o,
+    output logic        [NumCw-1:0]          rel_req_o,
+    output logic        [NumCw-1:0]          rel_fast_o,
+    output logic        [NumCw-1:0]          set_rel_o,
+    output logic        [NumCw-1:0]          svc_req_o,
+    output agent_t      [NumCw-1:0]          agent_o,
+    output local_addr_t [NumCw-1:0]          addr_o
+);
+
+  localparam int unsigned AgeW = 3;
+  localparam logic [AgeW-1:0] AgeExpire = AgeW'(5);
+
+  typedef enum logic [1:0] {
+    CW_FREE    = 2'd0,
+    CW_WAIT    = 2'd1,
+    CW_RELEASE = 2'd2
+  } cw_state_e;
+
+  cw_state_e [NumCw-1:0] state_q;
+  cw_state_e [NumCw-1:0] state_d;
+  logic [NumCw-1:0] rel_sel_q;
+  logic [NumCw-1:0] rel_sel_d;
+  logic [NumCw-1:0][AgeW-1:0] age_q;
+  logic [NumCw-1:0][AgeW-1:0] age_d;
+  agent_t [NumCw-1:0] agent_q;
+  local_addr_t [NumCw-1:0] addr_q;
+  logic [NumCw-1:0] alloc_hit;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumCw; c++) begin
+      alloc_hit[c] = (alloc_valid_i[0] && alloc_cw_i[0] == CwW'(c)) ||
+          (alloc_valid_i[1] && alloc_cw_i[1] == CwW'(c));
+
+      free_o[c] = state_q[c] == CW_FREE;
+      rel_fast_o[c] = state_q[c] == CW_RELEASE && !holder_waiter_i[c] && !rel_sel_q[c];
+      rel_req_o[c] = state_q[c] == CW_RELEASE && holder_waiter_i[c] && !rel_sel_q[c];
+      set_rel_o[c] = rel_fast_o[c] || rel_present_i[c];
+      svc_req_o[c] = state_q[c] == CW_WAIT && age_q[c] == AgeExpire && !comp_ack_i[c];
+
+      state_d[c] = state_q[c];
+      rel_sel_d[c] = rel_sel_q[c] || rel_load_i[c];
+      unique case (state_q[c])
+        CW_WAIT: begin
+          if (comp_ack_i[c] || svc_load_i[c]) begin
+            state_d[c] = CW_RELEASE;
+          end
+        end
+        CW_RELEASE: begin
+          if (rel_fast_o[c] || rel_present_i[c]) begin
+            state_d[c]   = CW_FREE;
+            rel_sel_d[c] = 1'b0;
+          end
+        end
+        default: ;
+      endcase
+      if (alloc_hit[c]) begin
+        state_d[c]   = CW_WAIT;
+        rel_sel_d[c] = 1'b0;
+      end
+
+      age_d[c] = age_q[c];
+      if (state_q[c] != CW_WAIT || !timeout_en_i) begin
+        age_d[c] = '0;
+      end else if (tick_i && age_q[c] != AgeExpire) begin
+        age_d[c] = age_q[c] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= {NumCw{CW_FREE}};
+      rel_sel_q <= '0;
+      age_q     <= '0;
+    end else begin
+      state_q   <= state_d;
+      rel_sel_q <= rel_sel_d;
+      age_q     <= age_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (alloc_valid_i[k]) begin
+        agent_q[alloc_cw_i[k]] <= alloc_agent_i[k];
+        addr_q[alloc_cw_i[k]]  <= alloc_addr_i[k];
+      end
+    end
+  end
+
+  assign agent_o = agent_q;
+  assign addr_o  = addr_q;
+
+  // ASSERTIONS
+  `WF_ASSERT_NEVER(a_alloc_busy, (alloc_hit & ~free_o) != '0)
+  `WF_ASSERT_NEVER(a_alloc_twice, alloc_valid_i == 2'b11 && alloc_cw_i[0] == alloc_cw_i[1])
+  `WF_ASSERT_NEVER(a_present_not_release, (rel_present_i & ~rel_sel_q) != '0)
+
+endmodule
