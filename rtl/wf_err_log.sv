@@ -1,0 +1,136 @@
+// Error status, first-error capture, event counters and the failed-agent mask.
+`include "wf_assert.svh"
+
+module wf_err_log
+  import wf_pkg::*;
+#(
+  parameter  int unsigned NumSources = 5,
+  localparam int unsigned CountW     = 32
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // EVENTS
+  input logic     [NumSources-1:0] evt_valid_i,
+  input err_evt_t [NumSources-1:0] evt_i,
+  input logic                      agent_fail_valid_i,
+  input agent_t                    agent_fail_i,
+  input logic                      timeout_fail_valid_i,
+  input agent_t                    timeout_fail_i,
+
+  // SOFTWARE CLEARS
+  input logic        [NumErrClasses-1:0] status_clear_i,
+  input logic        [NumErrClasses-1:0] overflow_clear_i,
+  input logic        [NumErrClasses-1:0] count_clear_i,
+  input agent_mask_t                     failed_clear_i,
+
+  // STATE
+  output logic        [NumErrClasses-1:0]             status_o,
+  output logic        [NumErrClasses-1:0]             overflow_o,
+  output err_evt_t    [NumErrClasses-1:0]             capture_o,
+  output logic        [NumErrClasses-1:0][CountW-1:0] count_o,
+  output agent_mask_t                                 failed_mask_o
+);
+
+  localparam int unsigned SourceW = $clog2(NumSources + 1);
+
+  logic        [NumErrClasses-1:0]             status_q;
+  logic        [NumErrClasses-1:0]             overflow_q;
+  err_evt_t    [NumErrClasses-1:0]             capture_q;
+  logic        [NumErrClasses-1:0][CountW-1:0] count_q;
+  agent_mask_t                                 failed_q;
+
+  logic        [NumErrClasses-1:0]             class_hit;
+
+  // PER CLASS
+  for (genvar c = 0; c < NumErrClasses; c++) begin : g_class
+    logic     [NumSources-1:0] hit;
+    logic     [   SourceW-1:0] hits;
+    logic                      any_hit;
+    logic                      many_hits;
+    err_evt_t                  first_evt;
+    logic     [      CountW:0] count_sum;
+
+    always_comb begin
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        hit[s] = evt_valid_i[s] && (evt_i[s].cls == err_class_e'(c));
+      end
+    end
+
+    assign hits         = SourceW'(unsigned'($countones(hit)));
+    assign any_hit      = |hit;
+    assign class_hit[c] = any_hit;
+    assign many_hits    = hits > SourceW'(1'b1);
+
+    // Lowest source index wins the capture
+    always_comb begin
+      first_evt = '0;
+      for (int s = NumSources - 1; s >= 0; s--) begin
+        if (hit[s]) begin
+          first_evt = evt_i[s];
+        end
+      end
+    end
+
+    // Clearing and counting in one cycle keeps the events of that cycle
+    assign count_sum = (count_clear_i[c] ? '0 : {1'b0, count_q[c]}) + (CountW + 1)'(hits);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        status_q[c]   <= 1'b0;
+        overflow_q[c] <= 1'b0;
+        capture_q[c]  <= '0;
+        count_q[c]    <= '0;
+      end else begin
+        status_q[c] <= (status_q[c] && !status_clear_i[c]) || any_hit;
+        overflow_q[c] <= (overflow_q[c] && !overflow_clear_i[c])
+            || (any_hit && status_q[c]) || many_hits;
+        if (any_hit && !status_q[c]) begin
+          capture_q[c] <= first_evt;
+        end
+        count_q[c] <= count_sum[CountW] ? '1 : count_sum[CountW-1:0];
+      end
+    end
+
+    // Generate-local signals are kept out of the properties, which Verilator binds to the wrong
+    // generate instance.
+    `WF_ASSERT(StatusOnEvent_A, class_hit[c] |=> status_q[c])
+    `WF_ASSERT(CountMonotonic_A, !count_clear_i[c] |=> count_q[c] >= $past(count_q[c]))
+  end
+
+  // FAILED AGENTS
+  agent_mask_t failed_set;
+
+  always_comb begin
+    failed_set = '0;
+    if (agent_fail_valid_i) begin
+      failed_set[agent_fail_i] = 1'b1;
+    end
+    if (timeout_fail_valid_i) begin
+      failed_set[timeout_fail_i] = 1'b1;
+    end
+  end
+
+  // A failure reported in the cycle software clears the bit stays set
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_q <= '0;
+    end else begin
+      failed_q <= (failed_q & ~failed_clear_i) | failed_set;
+    end
+  end
+
+  assign status_o      = status_q;
+  assign overflow_o    = overflow_q;
+  assign capture_o     = capture_q;
+  assign count_o       = count_q;
+  assign failed_mask_o = failed_q;
+
+  // ASSERTIONS
+  for (genvar s = 0; s < NumSources; s++) begin : g_source_check
+    `WF_ASSERT(EvtClassLegal_A, evt_valid_i[s] |-> (32'(evt_i[s].cls) < NumErrClasses))
+    `WF_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i[s])
+  end
+  `WF_ASSERT(FailedSetSticky_A, failed_set != '0 |=> &(failed_q | ~$past(failed_set)))
+
+endmodule
