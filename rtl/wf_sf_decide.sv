@@ -1,0 +1,340 @@
+// Commit decision: entry selection, protocol table, recovery checks and victim choice.
+module wf_sf_decide
+  import wf_cfg_pkg::*;
+  import wf_pkg::*;
+#(
+    localparam int unsigned PlruW = SfWays - 1
+) (
+    // The rebuild fields arrive already turned into rebuilt_i.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sf_op_t op_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input sf_tag_word_t [SfWays-1:0] tags_i,
+    input sf_state_word_t [SfWays-1:0] states_i,
+    input logic [PlruW-1:0] plru_i,
+    input way_mask_t hit_i,
+    input way_mask_t excluded_i,  // held in the CAM or committed just before
+    input logic rebuilt_valid_i,
+    input sf_state_word_t rebuilt_i,
+    input logic race_i,
+    input trk_t race_trk_i,
+    input logic parked_i,
+    input logic binv_avail_i,
+    input trk_t binv_trk_i,
+    input agent_mask_t failed_mask_i,
+    output logic res_valid_o,
+    output sf_result_t res_o,
+    output logic commit_o,
+    output logic entry_write_o,
+    output way_t entry_way_o,
+    output sf_tag_word_t entry_tag_o,
+    output sf_state_word_t entry_state_o,  // sharers before the add in W
+    output logic entry_add_o,
+    output logic [PlruW-1:0] plru_o
+);
+
+  // WAY VECTORS
+  way_mask_t lost_ways;
+  way_mask_t invalid_ways;
+  way_mask_t eligible;
+  way_t      hit_way;
+  way_t      lost_way;
+  way_t      invalid_way;
+  logic      hit_any;
+  logic      lost_any;
+  logic      invalid_any;
+
+  always_comb begin
+    hit_way     = '0;
+    lost_way    = '0;
+    invalid_way = '0;
+    for (int way = SfWays - 1; way >= 0; way--) begin
+      lost_ways[way] = tags_i[way].valid && tags_i[way].lost;
+      invalid_ways[way] = !tags_i[way].valid;
+      eligible[way]     = tags_i[way].valid && !tags_i[way].lost &&
+          (states_i[way].state != SF_UNKNOWN) && !excluded_i[way];
+      if (lost_ways[way]) lost_way = way_t'(way);
+      if (invalid_ways[way]) invalid_way = way_t'(way);
+    end
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      if (hit_i[way]) hit_way = hit_way | way_t'(way);
+    end
+  end
+
+  assign hit_any     = hit_i != '0;
+  assign lost_any    = lost_ways != '0;
+  assign invalid_any = invalid_ways != '0;
+
+  // CURRENT ENTRY
+  logic           is_req;
+  logic           tracked;
+  sf_state_word_t hit_entry;
+  logic           hit_unknown;
+  logic           use_rebuilt;
+  logic           into_lost;
+  logic           recover;
+  logic           cur_valid;
+  sf_state_word_t cur;
+
+  assign is_req      = op_i.kind == OP_REQ;
+  assign tracked     = is_req || (op_i.kind == OP_REBUILD);
+  assign hit_entry   = states_i[hit_way];
+  assign hit_unknown = hit_any && (hit_entry.state == SF_UNKNOWN);
+  assign use_rebuilt = !is_req && (hit_unknown || (!hit_any && rebuilt_valid_i));
+  assign into_lost   = !is_req && !hit_any && rebuilt_valid_i && lost_any;
+  assign recover     = is_req && (hit_unknown || (!hit_any && lost_any));
+  assign cur_valid   = use_rebuilt ? rebuilt_valid_i : hit_any;
+  assign cur         = use_rebuilt ? rebuilt_i : hit_entry;
+
+  agent_mask_t cur_holders;
+  logic        cur_listed;
+  sharer_t     cur_add_unused;
+  sharer_t     cur_remove_unused;
+  agent_mask_t cur_broadcast_unused;
+  sharer_t     cur_encode_unused;
+
+  wf_sharer_codec u_cur_codec (
+      .sharers_i  (cur.sharers),
+      .agent_i    (op_i.agent),
+      .mask_i     ('0),
+      .add_o      (cur_add_unused),
+      .remove_o   (cur_remove_unused),
+      .listed_o   (cur_listed),
+      .expand_o   (cur_holders),
+      .broadcast_o(cur_broadcast_unused),
+      .encode_o   (cur_encode_unused)
+  );
+
+  // PROTOCOL TABLE
+  agent_mask_t req_bit;
+  agent_mask_t owner_bit;
+  logic        has_owner;
+  logic        owner_is_req;
+  logic        upg_exact;
+  logic        new_valid;
+  sf_state_e   new_state;
+  agent_t      new_owner;
+  sharer_t     new_sharers;
+  logic        new_add;
+  logic        fwd_valid;
+  snp_op_e     fwd_op;
+  agent_mask_t inv_mask;
+  logic        mem_read;
+  cpl_kind_e   cpl;
+  grant_e      grant;
+
+  assign req_bit      = agent_mask_t'(1) << op_i.agent;
+  assign owner_bit    = agent_mask_t'(1) << cur.owner;
+  assign has_owner    = cur_valid && ((cur.state == SF_EM) || (cur.state == SF_O));
+  assign owner_is_req = has_owner && (cur.owner == op_i.agent);
+  assign upg_exact    = (op_i.op == REQ_UPG) && cur_valid && (owner_is_req || cur_listed);
+
+  always_comb begin
+    new_valid   = cur_valid;
+    new_state   = cur.state;
+    new_owner   = cur.owner;
+    new_sharers = cur.sharers;
+    new_add     = 1'b0;
+    fwd_valid   = 1'b0;
+    fwd_op      = SNP_FWD_S;
+    inv_mask    = '0;
+    mem_read    = 1'b0;
+    cpl         = CPL_DAT;
+    grant       = GRANT_I;
+
+    unique case (op_i.op)
+      REQ_GETS: begin
+        new_valid = 1'b1;
+        mem_read  = 1'b1;
+        if (!cur_valid) begin
+          grant       = GRANT_E;
+          new_state   = SF_EM;
+          new_owner   = op_i.agent;
+          new_sharers = '0;
+        end else if (!has_owner) begin
+          grant     = GRANT_S;
+          new_state = SF_S;
+          new_owner = '0;
+          new_add   = 1'b1;
+        end else if (owner_is_req) begin
+          if (cur_holders == '0) begin
+            grant       = GRANT_E;
+            new_state   = SF_EM;
+            new_sharers = '0;
+          end else begin
+            grant     = GRANT_S;
+            new_state = SF_S;
+            new_owner = '0;
+            new_add   = 1'b1;
+          end
+        end else begin
+          mem_read  = 1'b0;
+          fwd_valid = 1'b1;
+          fwd_op    = SNP_FWD_S;
+          cpl       = CPL_FWD;
+          grant     = GRANT_S;
+          new_state = SF_O;
+          new_add   = 1'b1;
+        end
+      end
+
+      REQ_PUTX: begin
+        if (owner_is_req) begin
+          cpl = CPL_WB_GO;
+          if (cur.state == SF_EM) begin
+            new_valid = 1'b0;
+          end else begin
+            new_state = SF_S;
+            new_owner = '0;
+          end
+        end else begin
+          cpl = CPL_WB_STALE;
+        end
+      end
+
+      // GETX, and UPG from an agent that is not listed exactly
+      default: begin
+        new_valid   = 1'b1;
+        new_state   = SF_EM;
+        new_owner   = op_i.agent;
+        new_sharers = '0;
+        grant       = GRANT_M;
+        if (upg_exact) begin
+          cpl      = CPL_COMP_UPG;
+          inv_mask = (cur_holders | (has_owner ? owner_bit : '0)) & ~req_bit;
+        end else if (!cur_valid || !has_owner || owner_is_req) begin
+          mem_read = 1'b1;
+          inv_mask = cur_valid ? (cur_holders & ~req_bit) : '0;
+        end else begin
+          fwd_valid = 1'b1;
+          fwd_op    = SNP_FWD_X;
+          cpl       = CPL_FWD;
+          inv_mask  = cur_holders & ~req_bit & ~owner_bit;
+        end
+      end
+    endcase
+  end
+
+  // TARGET WAY
+  logic has_way;
+  logic need_alloc;
+  logic need_victim;
+  logic victim_valid;
+  way_t victim_way;
+  way_t target_way;
+  logic [PlruW-1:0] plru_touched;
+
+  assign has_way = hit_any || into_lost;
+  assign need_alloc = tracked && !has_way && new_valid;
+  assign need_victim = need_alloc && !invalid_any;
+  assign target_way  = hit_any ? hit_way : into_lost ? lost_way : invalid_any ? invalid_way :
+      victim_way;
+
+  wf_plru #(
+      .Ways(SfWays)
+  ) u_plru (
+      .bits_i        (plru_i),
+      .eligible_i    (eligible),
+      .victim_valid_o(victim_valid),
+      .victim_o      (victim_way),
+      .touch_i       (target_way),
+      .bits_o        (plru_touched)
+  );
+
+  // VICTIM
+  sf_state_word_t victim_entry;
+  agent_mask_t    victim_holders;
+  logic           victim_owned;
+  logic           victim_listed_unused;
+  sharer_t        victim_add_unused;
+  sharer_t        victim_remove_unused;
+  agent_mask_t    victim_broadcast_unused;
+  sharer_t        victim_encode_unused;
+
+  assign victim_entry = states_i[victim_way];
+  assign victim_owned = (victim_entry.state == SF_EM) || (victim_entry.state == SF_O);
+
+  wf_sharer_codec u_victim_codec (
+      .sharers_i  (victim_entry.sharers),
+      .agent_i    (victim_entry.owner),
+      .mask_i     ('0),
+      .add_o      (victim_add_unused),
+      .remove_o   (victim_remove_unused),
+      .listed_o   (victim_listed_unused),
+      .expand_o   (victim_holders),
+      .broadcast_o(victim_broadcast_unused),
+      .encode_o   (victim_encode_unused)
+  );
+
+  // OUTCOME
+  sf_outcome_e outcome;
+
+  always_comb begin
+    if (race_i || parked_i) begin
+      outcome = RES_WAIT_VICTIM;
+    end else if (recover) begin
+      outcome = RES_NEED_RECOVER;
+    end else if (need_victim && !victim_valid) begin
+      outcome = RES_WAIT_SET;
+    end else if (need_victim && !binv_avail_i) begin
+      outcome = RES_WAIT_BINV;
+    end else begin
+      outcome = RES_DONE;
+    end
+  end
+
+  assign commit_o = tracked && (outcome == RES_DONE);
+  assign entry_write_o = commit_o && (has_way || need_alloc);
+  assign entry_way_o = target_way;
+  assign entry_add_o = new_valid && new_add;
+  assign plru_o = (entry_write_o && new_valid && (op_i.op != REQ_PUTX)) ? plru_touched : plru_i;
+
+  always_comb begin
+    entry_tag_o   = '0;
+    entry_state_o = '0;
+    if (new_valid) begin
+      entry_tag_o.valid     = 1'b1;
+      entry_tag_o.tag       = local_tag(op_i.addr);
+      entry_state_o.state   = new_state;
+      entry_state_o.owner   = (new_state == SF_S) ? '0 : new_owner;
+      entry_state_o.sharers = new_sharers;
+    end
+  end
+
+  // RESULT
+  always_comb begin
+    res_valid_o     = tracked;
+    res_o           = '0;
+    res_o.kind      = op_i.kind;
+    res_o.trk       = op_i.trk;
+    res_o.outcome   = outcome;
+    res_o.op        = op_i.op;
+    res_o.agent     = op_i.agent;
+    res_o.txn       = op_i.txn;
+    res_o.addr      = op_i.addr;
+    res_o.set       = local_set(op_i.addr);
+    res_o.cpl       = CPL_NONE;
+    res_o.grant     = GRANT_I;
+    res_o.fwd_op    = fwd_op;
+    res_o.binv_trk  = binv_trk_i;
+    res_o.binv_addr = {tags_i[victim_way].tag, local_set(op_i.addr)};
+    res_o.wait_trk  = race_i ? race_trk_i : '0;
+    if (commit_o) begin
+      res_o.way        = target_way;
+      res_o.way_valid  = entry_write_o;
+      res_o.fwd_valid  = fwd_valid;
+      res_o.fwd_agent  = cur.owner;
+      res_o.inv_mask   = inv_mask & ~failed_mask_i;
+      res_o.mem_read   = mem_read;
+      res_o.cpl        = cpl;
+      res_o.grant      = grant;
+      res_o.binv_valid = need_victim;
+      if (need_victim) begin
+        res_o.binv_mask = (victim_holders | (victim_owned ? (agent_mask_t'(1) << victim_entry.owner) : '0)) &
+            ~failed_mask_i;
+      end
+      res_o.binv_owner_valid = need_victim && victim_owned;
+    end
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+// Row write data: sharer add for the committed way, parity word, SECDED encode and injection.
+module wf_sf_encode
+  import wf_cfg_pkg::*;
+  import wf_pkg::*;
+#(
+    localparam int unsigned TagCodeW    = TagWordW + TagCheckW,
+    localparam int unsigned StateCodeW  = StateWordW + StateCheckW,
+    localparam int unsigned ParityCodeW = ParityWordW + ParityCheckW,
+    localparam int unsigned TagRowW     = SfWays * TagCodeW + ParityCodeW,
+    localparam int unsigned StateRowW   = SfWays * StateCodeW
+) (
+    input  sf_tag_word_t   [   SfWays-1:0] tags_i,
+    input  sf_state_word_t [   SfWays-1:0] states_i,
+    input  logic                           add_i,
+    input  way_t                           add_way_i,
+    input  agent_t                         add_agent_i,
+    input  logic                           inj_i,
+    input  ecc_word_e                      inj_word_i,
+    input  logic                           inj_double_i,
+    input  way_t                           inj_way_i,
+    output sf_state_word_t [   SfWays-1:0] states_o,
+    output logic           [  TagRowW-1:0] tag_row_o,
+    output logic           [StateRowW-1:0] state_row_o
+);
+
+  // SHARER ADD
+  sharer_t     added;
+  sharer_t     remove_unused;
+  logic        listed_unused;
+  agent_mask_t expand_unused;
+  agent_mask_t broadcast_unused;
+  sharer_t     encode_unused;
+
+  wf_sharer_codec u_codec (
+      .sharers_i  (states_i[add_way_i].sharers),
+      .agent_i    (add_agent_i),
+      .mask_i     ('0),
+      .add_o      (added),
+      .remove_o   (remove_unused),
+      .listed_o   (listed_unused),
+      .expand_o   (expand_unused),
+      .broadcast_o(broadcast_unused),
+      .encode_o   (encode_unused)
+  );
+
+  always_comb begin
+    states_o = states_i;
+    if (add_i) begin
+      states_o[add_way_i].sharers = added;
+    end
+  end
+
+  // PARITY WORD
+  logic [ParityWordW-1:0] parity;
+
+  always_comb begin
+    parity = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      parity ^= {tags_i[way].valid, tags_i[way].tag};
+    end
+  end
+
+  // ENCODE
+  logic [  TagRowW-1:0] tag_clean;
+  logic [StateRowW-1:0] state_clean;
+  logic [   TagCodeW-1:0] tag_flip;
+  logic [ StateCodeW-1:0] state_flip;
+  logic [ParityCodeW-1:0] parity_flip;
+
+  for (genvar way = 0; way < SfWays; way++) begin : g_way
+    wf_secded_enc #(
+        .Width(TagWordW)
+    ) u_tag_enc (
+        .data_i(tags_i[way]),
+        .code_o(tag_clean[way*TagCodeW+:TagCodeW])
+    );
+
+    wf_secded_enc #(
+        .Width(StateWordW)
+    ) u_state_enc (
+        .data_i(states_o[way]),
+        .code_o(state_clean[way*StateCodeW+:StateCodeW])
+    );
+  end
+
+  wf_secded_enc #(
+      .Width(ParityWordW)
+  ) u_parity_enc (
+      .data_i(parity),
+      .code_o(tag_clean[SfWays*TagCodeW+:ParityCodeW])
+  );
+
+  // INJECTION
+  // Data bit 0 of the named word flips, and bit 1 as well for a double error.
+  assign tag_flip    = TagCodeW'({inj_double_i, 1'b1});
+  assign state_flip  = StateCodeW'({inj_double_i, 1'b1});
+  assign parity_flip = ParityCodeW'({inj_double_i, 1'b1});
+
+  always_comb begin
+    tag_row_o   = tag_clean;
+    state_row_o = state_clean;
+    if (inj_i) begin
+      unique case (inj_word_i)
+        ECC_WORD_TAG:   tag_row_o[inj_way_i*TagCodeW+:TagCodeW] ^= tag_flip;
+        ECC_WORD_STATE: state_row_o[inj_way_i*StateCodeW+:StateCodeW] ^= state_flip;
+        default:        tag_row_o[SfWays*TagCodeW+:ParityCodeW] ^= parity_flip;
+      endcase
+    end
+  end
+
+endmodule

@@ -1,0 +1,632 @@
+// Snoop-filter pipeline: init sweep, entrance, read (E), decode (D), commit (C) and write (W).
+`include "wf_assert.svh"
+
+module wf_sf_pipeline
+  import wf_cfg_pkg::*;
+  import wf_pkg::*;
+(
+    input  logic            clk_i,
+    // Assertions sample rst_ni as their disable, which Verilator counts as a synchronous use.
+    /* verilator lint_off SYNCASYNCNET */
+    input  logic            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic            init_done_o,
+    input  logic            new_op_valid_i,
+    input  sf_op_t          new_op_i,
+    output logic            new_op_ready_o,
+    input  logic            rpl_valid_i,
+    input  sf_op_t          rpl_op_i,
+    output logic            rpl_ready_o,
+    input  logic            maint_valid_i,
+    input  sf_op_t          maint_op_i,
+    output logic            maint_ready_o,
+    output logic            issue_valid_o,
+    output trk_t            issue_trk_o,
+    output set_t            held_set_o,
+    input  way_mask_t       held_ways_i,
+    input  logic            binv_avail_i,
+    input  trk_t            binv_trk_i,
+    input  trk_mask_t       parked_i,
+    input  agent_mask_t     failed_mask_i,
+    output logic            res_valid_o,
+    output sf_result_t      res_o,
+    output logic            dbg_valid_o,
+    output sf_debug_entry_t dbg_entry_o,
+    input  logic            inj_valid_i,
+    input  ecc_word_e       inj_word_i,
+    input  logic            inj_double_i,
+    output logic            inj_done_o,
+    output logic            err_valid_o,
+    output err_evt_t        err_o
+);
+
+  localparam int unsigned TagCodeW = TagWordW + TagCheckW;
+  localparam int unsigned StateCodeW = StateWordW + StateCheckW;
+  localparam int unsigned ParityCodeW = ParityWordW + ParityCheckW;
+  localparam int unsigned TagRowW = SfWays * TagCodeW + ParityCodeW;
+  localparam int unsigned StateRowW = SfWays * StateCodeW;
+  localparam int unsigned PlruW = SfWays - 1;
+
+  typedef sf_tag_word_t [SfWays-1:0] tag_row_t;
+  typedef sf_state_word_t [SfWays-1:0] state_row_t;
+  typedef logic [PlruW-1:0] plru_t;
+  typedef logic [BankW-1:0] bank_t;
+  typedef logic [RowW-1:0] row_t;
+
+  // INITIALIZATION SWEEP
+  logic init_done_q;
+  row_t sweep_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_done_q <= 1'b0;
+      sweep_row_q <= '0;
+    end else if (!init_done_q) begin
+      sweep_row_q <= sweep_row_q + row_t'(1);
+      if (sweep_row_q == row_t'(RowsPerBank - 1)) begin
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_done_o = init_done_q;
+
+  // STAGE REGISTERS
+  logic                          d_valid_q;
+  sf_op_t                        d_op_q;
+
+  logic                          c_valid_q;
+  sf_op_t                        c_op_q;
+  logic                          c_race_q;
+  trk_t                          c_race_trk_q;
+  way_mask_t                     c_held_q;
+  tag_row_t                      c_tags_q;
+  state_row_t                    c_states_q;
+  plru_t                         c_plru_q;
+  way_mask_t                     c_hit_q;
+  way_mask_t                     c_ue_ways_q;
+  logic                          c_fix_q;
+  logic                          c_err_valid_q;
+  err_class_e                    c_err_cls_q;
+  ecc_word_e                     c_err_word_q;
+  way_t                          c_err_way_q;
+  logic           [         7:0] c_err_syndrome_q;
+  logic                          c_rebuilt_valid_q;
+  sf_state_word_t                c_rebuilt_q;
+
+  logic                          w_valid_q;  // a row write is due
+  set_t                          w_set_q;
+  tag_row_t                      w_tags_q;
+  state_row_t                    w_states_q;
+  plru_t                         w_plru_q;
+  logic                          w_hold_q;  // a tracker committed way w_way_q
+  way_t                          w_way_q;
+  logic                          w_add_q;
+  agent_t                        w_add_agent_q;
+
+  logic                          last_valid_q;
+  set_t                          last_set_q;
+  tag_row_t                      last_tags_q;
+  state_row_t                    last_states_q;
+  plru_t                         last_plru_q;
+  logic                          last_hold_q;
+  way_t                          last_way_q;
+
+  logic                          res_valid_q;
+  sf_result_t                    res_q;
+
+  // ENTRANCE
+  // Replay beats a new request, which beats maintenance; an op whose bank is written this cycle
+  // waits and lets a lower-priority op to another bank go.
+  logic           [NumBanks-1:0] bank_written;
+  logic                          rpl_ok;
+  logic                          new_ok;
+  logic                          maint_ok;
+  logic                          rpl_take;
+  logic                          new_take;
+  logic                          maint_take;
+  logic                          e_valid;
+  sf_op_t                        e_op;
+  bank_t                         e_bank;
+
+  always_comb begin
+    bank_written = '0;
+    bank_written[set_bank(w_set_q)] = w_valid_q;
+  end
+
+  assign rpl_ok = init_done_q && !bank_written[set_bank(local_set(rpl_op_i.addr))];
+  assign rpl_take = rpl_valid_i && rpl_ok;
+  assign new_ok = init_done_q && !rpl_take && !bank_written[set_bank(local_set(new_op_i.addr))];
+  assign new_take = new_op_valid_i && new_ok;
+  assign maint_ok = init_done_q && !rpl_take && !new_take && !bank_written[set_bank(
+      local_set(maint_op_i.addr)
+  )];
+  assign maint_take = maint_valid_i && maint_ok;
+
+  assign rpl_ready_o = rpl_ok;
+  assign new_op_ready_o = new_ok;
+  assign maint_ready_o = maint_ok;
+
+  assign e_valid = rpl_take || new_take || maint_take;
+  assign e_op = rpl_take ? rpl_op_i : new_take ? new_op_i : maint_op_i;
+  assign e_bank = set_bank(local_set(e_op.addr));
+
+  assign issue_valid_o = rpl_take || new_take;
+  assign issue_trk_o = rpl_take ? rpl_op_i.trk : new_op_i.trk;
+
+  // BANKS
+  logic  [  TagRowW-1:0]                tag_wdata;
+  logic  [StateRowW-1:0]                state_wdata;
+  plru_t                                plru_wdata;
+  logic  [ NumBanks-1:0][  TagRowW-1:0] tag_rdata;
+  logic  [ NumBanks-1:0][StateRowW-1:0] state_rdata;
+  plru_t [ NumBanks-1:0]                plru_rdata;
+  logic  [ NumBanks-1:0]                bank_read;
+  logic  [ NumBanks-1:0]                bank_write;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    row_t row;
+
+    assign bank_read[bank] = e_valid && (e_bank == bank_t'(bank));
+    assign bank_write[bank] = !init_done_q || bank_written[bank];
+    assign row = !init_done_q ? sweep_row_q : bank_written[bank] ? set_row(
+        w_set_q
+    ) : set_row(
+        local_set(e_op.addr)
+    );
+
+    wf_sf_bank #(
+        .TagRowW  (TagRowW),
+        .StateRowW(StateRowW),
+        .PlruW    (PlruW)
+    ) u_bank (
+        .clk_i        (clk_i),
+        .en_i         (bank_read[bank] || bank_write[bank]),
+        .we_i         (bank_write[bank]),
+        .row_i        (row),
+        .tag_wdata_i  (tag_wdata),
+        .state_wdata_i(state_wdata),
+        .plru_wdata_i (plru_wdata),
+        .tag_rdata_o  (tag_rdata[bank]),
+        .state_rdata_o(state_rdata[bank]),
+        .plru_rdata_o (plru_rdata[bank])
+    );
+  end
+
+  // E TO D
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d_valid_q <= 1'b0;
+      d_op_q    <= '0;
+    end else begin
+      d_valid_q <= e_valid;
+      if (e_valid) begin
+        d_op_q <= e_op;
+      end
+    end
+  end
+
+  // D: DECODE AND TAG COMPARE
+  bank_t            d_bank;
+  tag_row_t         d_tags;
+  state_row_t       d_states;
+  way_mask_t        d_hit;
+  way_mask_t        d_ue_ways;
+  logic             d_fix;
+  logic             d_err_valid;
+  err_class_e       d_err_cls;
+  ecc_word_e        d_err_word;
+  way_t             d_err_way;
+  logic       [7:0] d_err_syndrome;
+
+  assign d_bank     = set_bank(local_set(d_op_q.addr));
+  assign held_set_o = local_set(d_op_q.addr);
+
+  wf_sf_decode u_decode (
+      .tag_row_i     (tag_rdata[d_bank]),
+      .state_row_i   (state_rdata[d_bank]),
+      .tag_i         (local_tag(d_op_q.addr)),
+      .tags_o        (d_tags),
+      .states_o      (d_states),
+      .hit_o         (d_hit),
+      .ue_ways_o     (d_ue_ways),
+      .fix_o         (d_fix),
+      .err_valid_o   (d_err_valid),
+      .err_cls_o     (d_err_cls),
+      .err_word_o    (d_err_word),
+      .err_way_o     (d_err_way),
+      .err_syndrome_o(d_err_syndrome)
+  );
+
+  // Rebuilt entry of an OP_REBUILD: the owner's answer does not change the state written, because
+  // O and EM differ only by the sharers left after the owner is taken out.
+  agent_mask_t    rebuild_sharers;
+  logic           d_rebuilt_valid;
+  sf_state_word_t d_rebuilt;
+  sharer_t        rebuild_add_unused;
+  sharer_t        rebuild_remove_unused;
+  logic           rebuild_listed_unused;
+  agent_mask_t    rebuild_expand_unused;
+  agent_mask_t    rebuild_broadcast_unused;
+  sharer_t        rebuild_encoded;
+
+  assign rebuild_sharers = d_op_q.rebuild_holders &
+      ~(d_op_q.rebuild_owner_valid ? agent_mask_t'(1) << d_op_q.rebuild_owner : '0);
+  assign d_rebuilt_valid = (d_op_q.rebuild_holders != '0) || d_op_q.rebuild_owner_valid;
+
+  wf_sharer_codec u_rebuild_codec (
+      .sharers_i  ('0),
+      .agent_i    (d_op_q.rebuild_owner),
+      .mask_i     (rebuild_sharers),
+      .add_o      (rebuild_add_unused),
+      .remove_o   (rebuild_remove_unused),
+      .listed_o   (rebuild_listed_unused),
+      .expand_o   (rebuild_expand_unused),
+      .broadcast_o(rebuild_broadcast_unused),
+      .encode_o   (rebuild_encoded)
+  );
+
+  always_comb begin
+    d_rebuilt = '0;
+    d_rebuilt.sharers = rebuild_encoded;
+    if (d_op_q.rebuild_owner_valid) begin
+      d_rebuilt.state = (rebuild_sharers != '0) ? SF_O : SF_EM;
+      d_rebuilt.owner = d_op_q.rebuild_owner;
+    end else begin
+      d_rebuilt.state = SF_S;
+    end
+  end
+
+  // VICTIM RACE
+  // The result register holds the victim committed last cycle, when the op now in D was in E
+  // and the op now in C was in D. Ops entering later are caught by parked_i.
+  logic d_victim_match;
+  logic c_victim_match;
+
+  assign d_victim_match = res_valid_q && res_q.binv_valid && (res_q.binv_addr == d_op_q.addr);
+  assign c_victim_match = res_valid_q && res_q.binv_valid && (res_q.binv_addr == c_op_q.addr);
+
+  // D TO C
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q     <= 1'b0;
+      c_op_q        <= '0;
+      c_race_q      <= 1'b0;
+      c_race_trk_q  <= '0;
+      c_err_valid_q <= 1'b0;
+      c_fix_q       <= 1'b0;
+    end else begin
+      c_valid_q <= d_valid_q;
+      if (d_valid_q) begin
+        c_op_q        <= d_op_q;
+        c_race_q      <= d_victim_match;
+        c_race_trk_q  <= res_q.binv_trk;
+        c_err_valid_q <= d_err_valid;
+        c_fix_q       <= d_fix;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (d_valid_q) begin
+      c_held_q          <= held_ways_i;
+      c_tags_q          <= d_tags;
+      c_states_q        <= d_states;
+      c_plru_q          <= plru_rdata[d_bank];
+      c_hit_q           <= d_hit;
+      c_ue_ways_q       <= d_ue_ways;
+      c_err_cls_q       <= d_err_cls;
+      c_err_word_q      <= d_err_word;
+      c_err_way_q       <= d_err_way;
+      c_err_syndrome_q  <= d_err_syndrome;
+      c_rebuilt_valid_q <= d_rebuilt_valid;
+      c_rebuilt_q       <= d_rebuilt;
+    end
+  end
+
+  // C: SAME-SET BYPASS
+  // The row being written (W) and the row written last cycle are newer than the RAM read and
+  // replace it whole. A replaced read raises no error event and needs no repair.
+  set_t       c_set;
+  tag_t       c_tag;
+  state_row_t w_states_final;
+  logic       from_w;
+  logic       from_last;
+  logic       bypassed;
+  tag_row_t   m_tags;
+  state_row_t m_states;
+  plru_t      m_plru;
+  way_mask_t  m_hit;
+  way_mask_t  w_hit;
+  way_mask_t  last_hit;
+  way_mask_t  excluded;
+
+  assign c_set     = local_set(c_op_q.addr);
+  assign c_tag     = local_tag(c_op_q.addr);
+  assign from_w    = w_valid_q && (w_set_q == c_set);
+  assign from_last = last_valid_q && (last_set_q == c_set);
+  assign bypassed  = from_w || from_last;
+
+  always_comb begin
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      w_hit[way] = w_tags_q[way].valid && !w_tags_q[way].lost && (w_tags_q[way].tag == c_tag);
+      last_hit[way] = last_tags_q[way].valid && !last_tags_q[way].lost &&
+          (last_tags_q[way].tag == c_tag);
+    end
+  end
+
+  always_comb begin
+    if (from_w) begin
+      m_tags   = w_tags_q;
+      m_states = w_states_final;
+      m_plru   = w_plru_q;
+      m_hit    = w_hit;
+    end else if (from_last) begin
+      m_tags   = last_tags_q;
+      m_states = last_states_q;
+      m_plru   = last_plru_q;
+      m_hit    = last_hit;
+    end else begin
+      m_tags   = c_tags_q;
+      m_states = c_states_q;
+      m_plru   = c_plru_q;
+      m_hit    = c_hit_q;
+    end
+  end
+
+  // The CAM sees a commit two cycles after it, so the ways of the two previous commits to this
+  // set are added to the held ways read at D.
+  always_comb begin
+    excluded = c_held_q;
+    if (from_w && w_hold_q) begin
+      excluded[w_way_q] = 1'b1;
+    end
+    if (from_last && last_hold_q) begin
+      excluded[last_way_q] = 1'b1;
+    end
+  end
+
+  // C: COMMIT
+  logic           c_race;
+  logic           dec_res_valid;
+  sf_result_t     dec_res;
+  logic           commit;
+  logic           entry_write;
+  way_t           entry_way;
+  sf_tag_word_t   entry_tag;
+  sf_state_word_t entry_state;
+  logic           entry_add;
+  plru_t          c_plru_new;
+  logic           c_write;
+
+  assign c_race = c_race_q || c_victim_match;
+
+  wf_sf_decide u_decide (
+      .op_i           (c_op_q),
+      .tags_i         (m_tags),
+      .states_i       (m_states),
+      .plru_i         (m_plru),
+      .hit_i          (m_hit),
+      .excluded_i     (excluded),
+      .rebuilt_valid_i(c_rebuilt_valid_q),
+      .rebuilt_i      (c_rebuilt_q),
+      .race_i         (c_race),
+      .race_trk_i     (c_race_q ? c_race_trk_q : res_q.binv_trk),
+      .parked_i       (parked_i[c_op_q.trk]),
+      .binv_avail_i   (binv_avail_i),
+      .binv_trk_i     (binv_trk_i),
+      .failed_mask_i  (failed_mask_i),
+      .res_valid_o    (dec_res_valid),
+      .res_o          (dec_res),
+      .commit_o       (commit),
+      .entry_write_o  (entry_write),
+      .entry_way_o    (entry_way),
+      .entry_tag_o    (entry_tag),
+      .entry_state_o  (entry_state),
+      .entry_add_o    (entry_add),
+      .plru_o         (c_plru_new)
+  );
+
+  assign c_write = c_valid_q && (commit || (c_fix_q && !bypassed));
+
+  // C TO W
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_set_q   <= '0;
+      w_hold_q  <= 1'b0;
+      w_way_q   <= '0;
+      w_add_q   <= 1'b0;
+    end else begin
+      w_valid_q <= c_write;
+      if (c_write) begin
+        w_set_q  <= c_set;
+        w_hold_q <= entry_write;
+        w_way_q  <= entry_write ? entry_way : '0;
+        w_add_q  <= entry_write && entry_add;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_write) begin
+      w_tags_q      <= m_tags;
+      w_states_q    <= m_states;
+      w_plru_q      <= c_plru_new;
+      w_add_agent_q <= c_op_q.agent;
+      if (entry_write) begin
+        w_tags_q[entry_way]   <= entry_tag;
+        w_states_q[entry_way] <= entry_state;
+      end
+    end
+  end
+
+  // RESULT, ERROR AND DEBUG OUTPUTS
+  logic            err_valid_q;
+  err_evt_t        err_q;
+  logic            dbg_valid_q;
+  sf_debug_entry_t dbg_q;
+  way_t            dbg_way;
+
+  assign dbg_way = c_op_q.trk[WayW-1:0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_valid_q <= 1'b0;
+      res_q       <= '0;
+      err_valid_q <= 1'b0;
+      err_q       <= '0;
+      dbg_valid_q <= 1'b0;
+      dbg_q       <= '0;
+    end else begin
+      res_valid_q <= c_valid_q && dec_res_valid;
+      if (c_valid_q && dec_res_valid) begin
+        res_q <= dec_res;
+      end
+
+      err_valid_q <= c_valid_q && c_err_valid_q && !bypassed;
+      if (c_valid_q && c_err_valid_q && !bypassed) begin
+        err_q.cls      <= c_err_cls_q;
+        err_q.word     <= c_err_word_q;
+        err_q.set      <= c_set;
+        err_q.way      <= c_err_way_q;
+        err_q.syndrome <= c_err_syndrome_q;
+        err_q.addr     <= local_line({c_tags_q[c_err_way_q].tag, c_set}, '0);
+        err_q.agent    <= c_op_q.agent;
+        err_q.idx      <= home_idx_t'(c_op_q.trk);
+      end
+
+      dbg_valid_q <= c_valid_q && (c_op_q.kind == OP_DEBUG);
+      if (c_valid_q && (c_op_q.kind == OP_DEBUG)) begin
+        dbg_q.tag_valid     <= m_tags[dbg_way].valid;
+        dbg_q.tag_lost      <= m_tags[dbg_way].lost;
+        dbg_q.tag           <= m_tags[dbg_way].tag;
+        dbg_q.state         <= m_states[dbg_way];
+        dbg_q.uncorrectable <= c_ue_ways_q[dbg_way] && !bypassed;
+      end
+    end
+  end
+
+  assign res_valid_o = res_valid_q;
+  assign res_o       = res_q;
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+  assign dbg_valid_o = dbg_valid_q;
+  assign dbg_entry_o = dbg_q;
+
+  // W: ENCODE AND WRITE
+  // Injection applies once per request: after one write it waits for inj_valid_i to drop.
+  logic inj_block_q;
+  logic inj_done_q;
+  logic inj_apply;
+
+  assign inj_apply = inj_valid_i && !inj_block_q && w_valid_q && init_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inj_block_q <= 1'b0;
+      inj_done_q  <= 1'b0;
+    end else begin
+      inj_done_q <= inj_apply;
+      if (inj_apply) begin
+        inj_block_q <= 1'b1;
+      end else if (!inj_valid_i) begin
+        inj_block_q <= 1'b0;
+      end
+    end
+  end
+
+  assign inj_done_o = inj_done_q;
+
+  // The sweep writes the all-invalid row through the same encoders.
+  wf_sf_encode u_encode (
+      .tags_i      (init_done_q ? w_tags_q : tag_row_t'('0)),
+      .states_i    (init_done_q ? w_states_q : state_row_t'('0)),
+      .add_i       (init_done_q && w_add_q),
+      .add_way_i   (w_way_q),
+      .add_agent_i (w_add_agent_q),
+      .inj_i       (inj_apply),
+      .inj_word_i  (inj_word_i),
+      .inj_double_i(inj_double_i),
+      .inj_way_i   (w_way_q),
+      .states_o    (w_states_final),
+      .tag_row_o   (tag_wdata),
+      .state_row_o (state_wdata)
+  );
+
+  assign plru_wdata = init_done_q ? w_plru_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_set_q   <= '0;
+      last_hold_q  <= 1'b0;
+      last_way_q   <= '0;
+    end else begin
+      last_valid_q <= w_valid_q && init_done_q;
+      if (w_valid_q) begin
+        last_set_q  <= w_set_q;
+        last_hold_q <= w_hold_q;
+        last_way_q  <= w_way_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_valid_q) begin
+      last_tags_q   <= w_tags_q;
+      last_states_q <= w_states_final;
+      last_plru_q   <= w_plru_q;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic           owner_listed;
+  sf_state_word_t w_entry;
+  sharer_t        check_add_unused;
+  sharer_t        check_remove_unused;
+  agent_mask_t    check_expand_unused;
+  agent_mask_t    check_broadcast_unused;
+  sharer_t        check_encode_unused;
+
+  assign w_entry = w_states_final[w_way_q];
+
+  wf_sharer_codec u_check_codec (
+      .sharers_i  (w_entry.sharers),
+      .agent_i    (w_entry.owner),
+      .mask_i     ('0),
+      .add_o      (check_add_unused),
+      .remove_o   (check_remove_unused),
+      .listed_o   (owner_listed),
+      .expand_o   (check_expand_unused),
+      .broadcast_o(check_broadcast_unused),
+      .encode_o   (check_encode_unused)
+  );
+`endif
+
+  `WF_ASSERT(OneOpEntersPerCycle, $onehot0({rpl_take, new_take, maint_take}))
+  `WF_ASSERT_NEVER(OpBeforeSweepDone,
+                   !init_done_q && (rpl_ready_o || new_op_ready_o || maint_ready_o))
+  `WF_ASSERT(InitDoneStays, init_done_q |=> init_done_q)
+  `WF_ASSERT_NEVER(BankReadAndWrite, (bank_read & bank_write) != '0)
+  `WF_ASSERT(NewOpHeld, new_op_valid_i && !new_op_ready_o |=> new_op_valid_i && $stable(new_op_i))
+  `WF_ASSERT(MaintOpHeld, maint_valid_i && !maint_ready_o |=> maint_valid_i && $stable(maint_op_i))
+  `WF_ASSERT(BinvNeedsCommittedWay,
+             res_valid_o && res_o.binv_valid |-> res_o.outcome == RES_DONE && res_o.way_valid)
+  `WF_ASSERT(
+      WaitHasNoActions,
+      res_valid_o && res_o.outcome != RES_DONE |-> !res_o.fwd_valid && !res_o.mem_read && !res_o.binv_valid && !res_o.way_valid && res_o.inv_mask == '0)
+  `WF_ASSERT_NEVER(InvToRequester, res_valid_o && res_o.inv_mask[res_o.agent])
+  `WF_ASSERT_NEVER(InvToForwardedOwner,
+                   res_valid_o && res_o.fwd_valid && res_o.inv_mask[res_o.fwd_agent])
+  `WF_ASSERT_NEVER(SnoopToFailedAgent,
+                   res_valid_o && (((res_o.inv_mask | res_o.binv_mask) & failed_mask_i) != '0))
+  `WF_ASSERT_NEVER(
+      OwnerInSharers,
+      w_valid_q && w_hold_q && ((w_entry.state == SF_EM) || (w_entry.state == SF_O)) && owner_listed)
+  `WF_ASSERT_KNOWN(ResValidKnown, res_valid_o)
+  `WF_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
+  `WF_ASSERT_KNOWN(InitDoneKnown, init_done_o)
+
+endmodule
