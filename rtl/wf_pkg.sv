@@ -32,12 +32,10 @@ package wf_pkg;
   localparam int unsigned NumGenTrk = NumTrk - NumHoffTrk - NumBinvTrk - NumRcvTrk;
   localparam int unsigned HoffTrkBase = NumGenTrk;
   localparam int unsigned BinvTrkBase = HoffTrkBase + NumHoffTrk;
-  localparam int unsigned RcvTrkBase = BinvTrkBase + NumBinvTrk;
   localparam int unsigned NumHomeIdx = NumTrk + NumCw;  // trackers first, then completion-wait entries
   localparam int unsigned HomeIdxW = $clog2(NumHomeIdx);
   localparam int unsigned EpochW = 2;
   localparam int unsigned CwW = $clog2(NumCw);
-  localparam int unsigned WbW = $clog2(WbDepth);
 
   typedef logic [AgentW-1:0] agent_t;
   typedef logic [NumAgents-1:0] agent_mask_t;
@@ -54,7 +52,6 @@ package wf_pkg;
 
   // DATA
   localparam int unsigned DataW = 256;
-  localparam int unsigned BeatsPerLine = 2;
   typedef logic [DataW-1:0] data_t;
 
   // REQUEST CHANNEL
