@@ -1,0 +1,160 @@
+TOP ?= wf_home_node
+BUILDS := small large
+BUILD_DIR := build
+SIM ?= verilator
+JOBS ?= $(shell nproc)
+TEST_TIMEOUT ?= 1800
+
+# SOURCES
+RTL_LIST_DIR ?= rtl
+RTL_INCLUDES := -Irtl
+LINT_WAIVERS ?= lint/verilator_waivers.vlt
+MACRO_LIST := rtl/macros.f
+MACRO_FILES := $(shell sed -e 's://.*::' $(MACRO_LIST))
+rtl_list = $(RTL_LIST_DIR)/wf_$(1).f
+
+# ASAP7
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SLOW_LIBS := $(foreach group,AO INVBUF OA SEQ SIMPLE,\
+  $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_$(group)_RVT_SS_nldm_*.lib*))
+MACRO_LIBS := $(foreach file,$(MACRO_FILES),$(ASAP7_LIB_DIR)/$(basename $(notdir $(file))).lib)
+DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SDC := syn/wf_home_node.sdc
+
+# TESTBENCHES
+# The top-level bench is dv (tb.f, top wf_tb) and a unit bench is dv/unit/NAME
+# (files.f, top tb_NAME). A bench list names the testbench sources and C model
+# from the repository root, and a unit bench also names the RTL of its unit.
+TEST_LISTS := $(wildcard dv/tests.txt dv/unit/*/tests.txt)
+KNOWN_ISSUES := dv/known_issues.txt
+SIM_DIR := $(BUILD_DIR)/sim/$(SIM)
+bench_list = $(firstword $(wildcard $(1)/tb.f $(1)/files.f))
+bench_top = $(if $(filter dv,$(1)),wf_tb,tb_$(notdir $(1)))
+bench_rtl = $(if $(filter dv,$(1)),-f $(call rtl_list,$(2)),rtl/wf_cfg_$(2)_pkg.sv rtl/wf_pkg.sv) -f $(MACRO_LIST)
+model_dir = $(SIM_DIR)/$(subst /,_,$(1))_$(2)
+test_model = $(call model_dir,$($(1).bench),$($(1).build))
+
+# SIMULATOR
+# Verilator compiles every source as C++, so the C model is compiled apart.
+ifeq ($(SIM),verilator)
+VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+SIM_FAIL_PATTERN := ^%(Error|Fatal)
+
+define sim_build
+mkdir -p $(3)/c && rm -f $(3)/c/*.o && \
+grep -Ev '\.c[[:space:]]*$$' $(call bench_list,$(1)) > $(3)/bench_sv.f && \
+for source in $$(grep -E '\.c[[:space:]]*$$' $(call bench_list,$(1))); do \
+  gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c $$source -o $(3)/c/$$(basename $$source .c).o || exit 1; \
+done && \
+verilator --binary --timing --assert -O2 -j 8 --x-assign unique --x-initial unique -Wno-fatal \
+  -CFLAGS -O2 --top-module $(call bench_top,$(1)) -Mdir $(3) -o simv $(RTL_INCLUDES) \
+  $(call bench_rtl,$(1),$(2)) -f $(3)/bench_sv.f $$(find $(CURDIR)/$(3)/c -name '*.o')
+endef
+
+define sim_run
+$(3)/simv +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4) $(5)
+endef
+endif
+
+include tools/flow.mk
+
+ifeq ($(filter verilator $(FLOW_SIMULATORS),$(SIM)),)
+$(error SIM must be one of: verilator $(FLOW_SIMULATORS))
+endif
+
+.PHONY: all lint elab test test-results synth model check-tools FORCE
+all: lint test elab
+
+# LINT
+LINT_TARGETS := $(BUILDS:%=lint-%)
+.PHONY: $(LINT_TARGETS)
+lint: $(LINT_TARGETS)
+
+$(LINT_TARGETS): lint-%:
+	verilator -Wall --lint-only --top-module $(TOP) $(RTL_INCLUDES) $(LINT_WAIVERS) \
+	  -f $(call rtl_list,$*) -f $(MACRO_LIST)
+	slang --top $(TOP) -Werror $(RTL_INCLUDES) -f $(call rtl_list,$*) -f $(MACRO_LIST)
+
+# ELABORATION
+ELAB_TARGETS := $(BUILDS:%=elab-%)
+.PHONY: $(ELAB_TARGETS)
+elab: $(ELAB_TARGETS)
+
+$(ELAB_TARGETS): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call elab_run,$*,$(BUILD_DIR)/elab/$*.log) || \
+	  { echo "elaboration check of the $* build failed, see $(BUILD_DIR)/elab/$*.log" >&2; exit 1; }
+
+# SYNTHESIS
+SYNTH_TARGETS := $(BUILDS:%=synth-%)
+.PHONY: $(SYNTH_TARGETS)
+synth: $(SYNTH_TARGETS)
+
+$(SYNTH_TARGETS): synth-%:
+	@mkdir -p $(BUILD_DIR)/synth/$*
+	@$(call synth_run,$*,$(BUILD_DIR)/synth/$*) || \
+	  { echo "synthesis of the $* build failed, see $(BUILD_DIR)/synth/$*/synth.log" >&2; exit 1; }
+	@cat $(BUILD_DIR)/synth/$*/summary.rpt
+
+# TESTS
+# Each test writes one result line, so that the summary still runs when some fail.
+test:
+	@rm -rf $(SIM_DIR)/results
+	@mkdir -p $(SIM_DIR)
+	@python3 scripts/test_list.py $(KNOWN_ISSUES) $(TEST_LISTS) > $(SIM_DIR)/tests.mk
+	@$(MAKE) --no-print-directory -j $(JOBS) test-results
+	@mkdir -p $(SIM_DIR)/results
+	@find $(SIM_DIR)/results -name '*.result' | sort | xargs -r cat | tee $(SIM_DIR)/summary.txt
+	@passed=$$(grep -c '^PASS' $(SIM_DIR)/summary.txt); \
+	failed=$$(grep -c '^FAIL' $(SIM_DIR)/summary.txt); \
+	known=$$(grep -c '^KNOWN' $(SIM_DIR)/summary.txt); \
+	[ $$known -eq 0 ] || echo "$$known known issues failed"; \
+	[ $$((passed + failed + known)) -gt 0 ] || echo "no test ran" >&2; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$((passed + failed + known)) -gt 0 ]
+
+ifneq ($(filter test-results,$(MAKECMDGOALS)),)
+include $(SIM_DIR)/tests.mk
+endif
+
+test-results: $(TESTS:%=$(SIM_DIR)/results/%.result)
+
+define model_rule
+$(call model_dir,$(1),$(2))/build.done: FORCE
+	@mkdir -p $$(@D)
+	@rm -f $$@
+	@echo "building the $(1) testbench, $(2) build"
+	@if ( $$(call sim_build,$(1),$(2),$$(@D)) ) > $$(@D)/build.log 2>&1; then touch $$@; \
+	  else echo "testbench $(1) does not build for $(2), see $$(@D)/build.log"; fi
+endef
+$(foreach model,$(sort $(MODELS)),\
+  $(eval $(call model_rule,$(word 1,$(subst :, ,$(model))),$(word 2,$(subst :, ,$(model))))))
+
+.SECONDEXPANSION:
+$(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
+	@mkdir -p $(@D) $(SIM_DIR)/logs
+	@log=$(SIM_DIR)/logs/$*.log; \
+	if [ -f $< ]; then \
+	  timeout $(TEST_TIMEOUT) $(call sim_run,$($*.bench),$($*.build),$(call test_model,$*),$($*.seed),$($*.args)) \
+	    > $$log 2>&1; \
+	  status=$$?; \
+	else \
+	  echo "testbench does not build, see $(<D)/build.log" > $$log; status=1; \
+	fi; \
+	if [ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log; then result=PASS; else result=FAIL; fi; \
+	note="$($*.build) seed $($*.seed)"; \
+	if [ -n "$($*.known)" ]; then \
+	  if [ $$result = PASS ]; then note="$$note, listed as a known issue but passes"; else result=KNOWN; fi; \
+	fi; \
+	[ $$result = PASS ] || note="$$note, exit $$status, see $$log"; \
+	echo "$$result $* ($$note)" > $@
+
+# OTHER
+model:
+	$(MAKE) -C model all
+
+check-tools:
+	@for tool in verilator slang $(FLOW_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not installed; it comes with the machine image" >&2; exit 1; }; \
+	done

@@ -1,0 +1,10 @@
+`verilator_config
+
+// Both build packages declare wf_cfg_pkg, and a build's file list names exactly one of them.
+lint_off -rule DECLFILENAME -file "*rtl/wf_cfg_*_pkg.sv"
+
+// The address field functions take a whole address and return some of its bits.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wf_pkg.sv" -match "Bits of function variable*"
+
+// The synchronizer's last flop clears the slice asynchronously and is also the data of its own chain.
+lint_off -rule SYNCASYNCNET -file "*rtl/wf_rst_sync.sv"
