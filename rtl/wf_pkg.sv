@@ -278,6 +278,7 @@ package wf_pkg;
     local_addr_t binv_addr;
     agent_mask_t binv_mask;
     logic        binv_owner_valid;  // an owner may return dirty data
+    agent_t      binv_owner;
     // victim race
     trk_t        wait_trk;  // RES_WAIT_VICTIM: the BINV tracker to wait for
   } sf_result_t;

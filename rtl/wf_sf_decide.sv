@@ -321,7 +321,7 @@ module wf_sf_decide
     res_o.wait_trk  = race_i ? race_trk_i : '0;
     if (commit_o) begin
       res_o.way        = target_way;
-      res_o.way_valid  = entry_write_o;
+      res_o.way_valid  = entry_write_o && new_valid;
       res_o.fwd_valid  = fwd_valid;
       res_o.fwd_agent  = cur.owner;
       res_o.inv_mask   = inv_mask & ~failed_mask_i;
@@ -334,6 +334,7 @@ module wf_sf_decide
             ~failed_mask_i;
       end
       res_o.binv_owner_valid = need_victim && victim_owned;
+      res_o.binv_owner       = victim_owned ? victim_entry.owner : '0;
     end
   end
 

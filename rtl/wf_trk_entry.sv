@@ -484,7 +484,7 @@ module wf_trk_entry
       owner_d = res_i.binv_owner_valid;
       race_d  = binv_race_i;
       op_d    = REQ_GETX;
-      agent_d = '0;
+      agent_d = res_i.binv_owner;
       txn_d   = '0;
       cpl_d   = CPL_NONE;
       grant_d = GRANT_I;

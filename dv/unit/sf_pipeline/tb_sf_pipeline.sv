@@ -578,6 +578,7 @@ module tb_sf_pipeline;
             r.binv_mask = (holders_of(ve) |
                            (vowned ? agent_mask_t'(1) << ve.owner : '0)) & ~failed_mask;
             r.binv_owner_valid = vowned;
+            r.binv_owner = vowned ? ve.owner : '0;
             victims[c%Hist] = '{valid: 1, line: r.binv_addr, trk: binv_trk};
           end
         end
@@ -594,7 +595,7 @@ module tb_sf_pipeline;
           if (target >= 0) begin
             hold = 1;
             r.way = way_t'(target);
-            r.way_valid = 1;
+            r.way_valid = nxt_valid;
             model_row[set][target] = nxt_valid ? nxt : empty_entry();
             if (nxt_valid && op.op != REQ_PUTX) begin
               model_plru[set] = plru_touch(model_plru[set], target);
@@ -647,6 +648,7 @@ module tb_sf_pipeline;
     if (e.binv_valid) begin
       ok &= a.binv_trk == e.binv_trk && a.binv_addr == e.binv_addr &&
           a.binv_mask == e.binv_mask && a.binv_owner_valid == e.binv_owner_valid;
+      if (e.binv_owner_valid) ok &= a.binv_owner == e.binv_owner;
     end
     if (e.outcome == RES_WAIT_VICTIM && !parked[e.trk]) ok &= a.wait_trk == e.wait_trk;
     return ok;
