@@ -11,16 +11,17 @@ set io_max [expr {0.2 * $clock_period}]
 set input_min 50
 set output_min -50
 
-set data_inputs [get_ports -filter {direction == input && name != clk_i && name != rst_ni} *]
-set data_outputs [all_outputs]
+set inputs [get_ports -filter {direction == input && name != clk_i} *]
+set outputs [all_outputs]
 
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $input_min -clock clk $data_inputs
-set_output_delay -max $io_max -clock clk $data_outputs
-set_output_delay -min $output_min -clock clk $data_outputs
+set_input_delay -max $io_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $io_max -clock clk $outputs
+set_output_delay -min $output_min -clock clk $outputs
 
 # RESET
 # rst_ni is asserted asynchronously and released through the two-flop
-# synchronizer at the top, so the port has no timed relation to clk.
-# Recovery and removal are still checked from the synchronizer output.
+# synchronizer at the top, so the port has no timed relation to clk. It keeps
+# the port delays above only so that every port is constrained. Recovery and
+# removal are still checked from the synchronizer output.
 set_false_path -from [get_ports rst_ni]
