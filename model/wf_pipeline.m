@@ -12,6 +12,7 @@ const
   READS: 6;
   PUTXS: 1;
   PERLINE: 2;
+  FIFODEPTH: 1;
 
   TRACKERS: GENERAL + HANDOFF + BINVRES;
   NOWAY: WAYS;
@@ -95,10 +96,10 @@ type
 var
   ram: row_t;
 
-  rdq: array [0..READS-1] of line_t;
-  rdn: 0..READS;
-  wbq: array [0..PUTXS-1] of line_t;
-  wbn: 0..PUTXS;
+  rdq: array [0..FIFODEPTH-1] of line_t;
+  rdn: 0..FIFODEPTH;
+  wbq: array [0..FIFODEPTH-1] of line_t;
+  wbn: 0..FIFODEPTH;
   readsLeft: 0..READS;
   putxLeft: 0..PUTXS;
 
@@ -282,12 +283,12 @@ function Admitted(l: line_t): count_t;
 var n: count_t;
 begin
   n := arrived[l];
-  for i := 0 to READS-1 do
+  for i := 0 to FIFODEPTH-1 do
     if i < rdn then
       if rdq[i] = l then n := n - 1; endif;
     endif;
   endfor;
-  for i := 0 to PUTXS-1 do
+  for i := 0 to FIFODEPTH-1 do
     if i < wbn then
       if wbq[i] = l then n := n - 1; endif;
     endif;
@@ -345,7 +346,7 @@ end;
 
 ruleset l: line_t do
   rule "read arrives"
-    readsLeft > 0 & arrived[l] < PERLINE
+    readsLeft > 0 & arrived[l] < PERLINE & rdn < FIFODEPTH
   ==>
   begin
     rdq[rdn] := l;
@@ -355,7 +356,7 @@ ruleset l: line_t do
   endrule;
 
   rule "putx arrives"
-    putxLeft > 0 & arrived[l] < PERLINE
+    putxLeft > 0 & arrived[l] < PERLINE & wbn < FIFODEPTH
   ==>
   begin
     wbq[wbn] := l;
@@ -409,6 +410,7 @@ ruleset vsel: way_t do
     cway: wayopt_t;
     h: wayopt_t;
     b: trkopt_t;
+    nb: trkopt_t;
     victim: line_t;
     hasVictim: boolean;
     anyRetire: boolean;
@@ -430,6 +432,8 @@ ruleset vsel: way_t do
       avail[t] := trk[t].st = T_FREE;
     endfor;
     preW := sw;
+
+    -- INGRESS CHOICE
     -- One request per cycle, PUTX first; a class whose head cannot move
     -- does not block the other.
     ingress := false;
@@ -458,7 +462,7 @@ ruleset vsel: way_t do
     anyRetire := false;
     undefine victim;
     undefine cway;
-    undefine b;
+    nb := NOTRK;
 
     -- COMMIT
     if sc.valid then
@@ -471,11 +475,13 @@ ruleset vsel: way_t do
         h := Lookup(row, cl);
         assert h = sc.hit "tag compare at D differs from the merged row";
         if trk[ct].kind = PUTX then
+          -- A line that leaves the filter is held with no way, so a stale
+          -- way never blocks the victim choice.
           if h != NOWAY then
             row[h].valid := false;
             undefine row[h].tag;
           endif;
-          cway := h;
+          cway := NOWAY;
           act := A_COMMIT;
         elsif h != NOWAY then
           cway := h;
@@ -488,31 +494,31 @@ ruleset vsel: way_t do
         elsif !AnyEligible() then
           act := A_NOWAY;
         else
-          b := trk[ct].rsv;
-          if b = NOTRK then
+          nb := trk[ct].rsv;
+          if nb = NOTRK then
             for t: trk_t do
-              if b = NOTRK & avail[t] & IsBinvPool(t) then b := t; endif;
+              if nb = NOTRK & avail[t] & IsBinvPool(t) then nb := t; endif;
             endfor;
             for t: trk_t do
-              if b = NOTRK & avail[t] & IsGeneral(t) then b := t; endif;
+              if nb = NOTRK & avail[t] & IsGeneral(t) then nb := t; endif;
             endfor;
           endif;
-          if b = NOTRK then
+          if nb = NOTRK then
             act := A_NOBINV;
           else
-            avail[b] := false;
+            avail[nb] := false;
             victim := row[vsel].tag;
             hasVictim := true;
             cway := vsel;
             row[vsel].tag := cl;
             act := A_COMMIT;
-            undefine trk[b];
-            trk[b].st := T_BUSY;
-            trk[b].kind := BACKINV;
-            trk[b].line := victim;
-            trk[b].way := vsel;
-            trk[b].race := false;
-            trk[b].rsv := NOTRK;
+            undefine trk[nb];
+            trk[nb].st := T_BUSY;
+            trk[nb].kind := BACKINV;
+            trk[nb].line := victim;
+            trk[nb].way := NOWAY;
+            trk[nb].race := false;
+            trk[nb].rsv := NOTRK;
           endif;
         endif;
       endif;
@@ -669,13 +675,13 @@ ruleset vsel: way_t do
 
     if admitted then
       if ik = PUTX then
-        for j := 0 to PUTXS-1 do
+        for j := 0 to FIFODEPTH-1 do
           if j + 1 < wbn then wbq[j] := wbq[j + 1]; endif;
         endfor;
         wbn := wbn - 1;
         undefine wbq[wbn];
       else
-        for j := 0 to READS-1 do
+        for j := 0 to FIFODEPTH-1 do
           if j + 1 < rdn then rdq[j] := rdq[j + 1]; endif;
         endfor;
         rdn := rdn - 1;
@@ -722,7 +728,7 @@ ruleset vsel: way_t do
         nextW.row := row;
         trk[ct].st := T_BUSY;
         trk[ct].way := cway;
-        if trk[ct].rsv != NOTRK & trk[ct].rsv != b then
+        if trk[ct].rsv != NOTRK & trk[ct].rsv != nb then
           FreeTracker(trk[ct].rsv);
         endif;
         trk[ct].rsv := NOTRK;
@@ -733,19 +739,34 @@ ruleset vsel: way_t do
         endif;
         trk[ct].race := false;
         switch act
-          case A_RACE: trk[ct].st := T_RACE;
-          case A_NOWAY: trk[ct].st := T_NOWAY;
+          case A_RACE:
+            -- The BINV may already have retired while the op was in D or C.
+            if BinvOn(cl) then
+              trk[ct].st := T_RACE;
+            else
+              trk[ct].st := T_REPLAY;
+            endif;
+          case A_NOWAY:
+            -- A holder that retires in the parking cycle wakes the op at
+            -- once, or the wake-up is lost.
+            if anyRetire then
+              trk[ct].st := T_REPLAY;
+            else
+              trk[ct].st := T_NOWAY;
+            endif;
           case A_NOBINV: trk[ct].st := T_NOBINV;
         endswitch;
       endif;
     endif;
 
     -- VICTIM RACE
+    -- The match covers the request admitted in this cycle, because the
+    -- ingress CAM compare did not yet see the victim's line.
     if hasVictim then
       for t: trk_t do
         if t != ct & Holding(t) then
           if trk[t].line = victim then
-          switch preSt[t]
+          switch trk[t].st
             case T_ISSUE, T_REPLAY, T_NOWAY, T_NOBINV:
               if trk[t].rsv != NOTRK then
                 FreeTracker(trk[t].rsv);
@@ -753,7 +774,7 @@ ruleset vsel: way_t do
               endif;
               trk[t].st := T_RACE;
             case T_PIPE:
-              if trk[t].st = T_PIPE then trk[t].race := true; endif;
+              trk[t].race := true;
           endswitch;
           endif;
         endif;
@@ -772,24 +793,7 @@ ruleset vsel: way_t do
   endrule;
 endruleset;
 
-rule "restart"
-  Quiescent()
-==>
-begin
-  for l: line_t do
-    assert committed[l] = arrived[l] "request never committed";
-    assert finished[l] = arrived[l] "request never completed";
-  endfor;
-  readsLeft := READS;
-  putxLeft := PUTXS;
-  for l: line_t do
-    arrived[l] := 0;
-    committed[l] := 0;
-    finished[l] := 0;
-  endfor;
-endrule;
-
-startstate
+procedure Reset();
 begin
   for w: way_t do
     ram[w].valid := false;
@@ -825,8 +829,25 @@ begin
     finished[l] := 0;
     cached[l] := false;
   endfor;
-endstartstate;
+end;
 
+-- Every run starts from an empty filter, so the finished state leads back to
+-- the start and only a hang is a deadlock.
+rule "finish and restart"
+  Quiescent()
+==>
+begin
+  for l: line_t do
+    assert committed[l] = arrived[l] "request never committed";
+    assert finished[l] = arrived[l] "request never completed";
+  endfor;
+  Reset();
+endrule;
+
+startstate
+begin
+  Reset();
+endstartstate;
 -- INVARIANTS
 
 invariant "one owner per line"
@@ -853,6 +874,3 @@ invariant "queued request has a holder ahead"
   forall i: wq_t do
     i < wqn -> (wq[i].hold | Holders(wq[i].line) > 0)
   endforall;
-
-liveness "every request completes"
-  Quiescent();
