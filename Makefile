@@ -150,6 +150,11 @@ $(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
 	[ $$result = PASS ] || note="$$note, exit $$status, see $$log"; \
 	echo "$$result $* ($$note)" > $@
 
+# MUTANTS
+.PHONY: mutants
+mutants:
+	python3 scripts/mutants.py run
+
 # OTHER
 model:
 	$(MAKE) -C model all
