@@ -1,0 +1,146 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and were given only
+the requirements and the plan. Each worked concrete cases through it step by step and reported
+only faults that a failing case shows. A second review of the plan later added six cases, and the
+protocol models added their own. This table keeps every finding with its fix and the test or run
+that covers it. A finding whose test is not written yet says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covering test or run
+   * - 1
+     - Filter full, every back-invalidation tracker busy, the last general tracker taken by a miss
+       in a set with no other holder. The op waited for a retirement in its own set that never
+       came, and under load every general tracker stranded this way.
+     - hang
+     - An op waiting for a back-invalidation tracker wakes when any entry that can serve one
+       frees; a waiting back-invalidation takes a freed general entry before ingress; eight
+       reserved back-invalidation trackers in the large build.
+     - ``make model`` (pipeline model, no deadlock); top-level test not yet written
+   * - 2
+     - A BINV tracker retires while its waiter finds no general tracker; a new request to the line
+       passes the CAM, takes a tracker, and both proceed, ending with E and M in two agents.
+     - data corruption
+     - The CAM holds a line until no tracker, completion-wait entry or waiter holds it, and the
+       hand-off to the oldest waiter is atomic and keeps set and way busy.
+     - ``make model`` (pipeline model, one op per line); top-level test not yet written
+   * - 3
+     - An op sent back at commit gave up its tracker and released the requests queued behind it;
+       one of them read stale memory and got M while the victim's owner still held M.
+     - data corruption, deadlock
+     - A sent-back op keeps its tracker and replays when the BINV tracker of its line retires;
+       the requests behind it stay queued.
+     - ``make model`` (pipeline model, order); top-level test not yet written
+   * - 4
+     - A request passed the CAM, lost the pipeline entrance twice, issued after an older op
+       committed its line as a victim, allocated it and got E while the old owner was still M.
+     - data corruption
+     - Every committed victim is matched against every op that passed the CAM and has not
+       committed, including those waiting at the entrance.
+     - ``make model`` (pipeline model, victim race); top-level test not yet written
+   * - 5
+     - Large build, owner in O and its coarse group set; a UPG served as GETX sent INV and FWD_X
+       to the owner, which dropped its dirty data before the forward arrived.
+     - data corruption
+     - The owner is never in the sharer field, and INV masks leave out the owner when it is sent a
+       forward.
+     - ``make model`` (message model); pipeline unit test of the mask rows
+   * - 6
+     - Tag or state error on the entry of an M line; the owner's PUTX triggered recovery, the
+       QUERY left the owner out, nobody answered, and WB_STALE discarded the dirty data.
+     - data corruption
+     - QUERY goes to every agent that has not failed, the requester included.
+     - ``make model`` (message model); top-level test not yet written
+   * - 7
+     - A QUERY timeout counted as an I answer; the rebuild found no holder, the requester got E
+       with stale memory, and the real owner stayed uncovered.
+     - data corruption
+     - A timeout declares the agent failed, its later responses are dropped, and a BINV or QUERY
+       timeout writes the line to memory poisoned.
+     - top-level test not yet written
+   * - 8
+     - LOST ways were never reclaimed, so one error cost a broadcast on every later miss in its set
+       and the 90% figure failed after about 200,000 requests.
+     - performance
+     - One SECDED-protected parity word per set rebuilds a single lost tag; LOST only when two
+       ways of a set lose their tags.
+     - pipeline unit test (tag-word rebuild); error-rate run not yet written
+   * - 9
+     - A misrouted PUTX answered WB_STALE made the owner drop dirty data that its real home later
+       read stale.
+     - data corruption
+     - A misrouted PUTX gets WB_ERR and the agent keeps its line; misrouted reads get DAT with
+       error and grant I.
+     - top-level error-completion test
+   * - 10
+     - Holding read trackers until COMP_ACK needed about 60 of 62 trackers at 0.45 lines per
+       cycle; one more fabric cycle each way failed the target.
+     - performance
+     - A read tracker is freed when its completion is sent, and a completion-wait entry keeps the
+       line blocked until COMP_ACK.
+     - throughput run not yet written
+   * - 11
+     - Decision, sharer update, re-encode and write setup in one stage was about 31 gate levels,
+       and the 64-way issue arbiter about 27.
+     - timing
+     - Sharer update, re-encode and RAM write moved to a stage after commit with the bypass
+       extended; the first AR or snoop issues from the committed result.
+     - synthesis not yet run
+   * - 12
+     - Small build: every way of one set held by completion-wait entries, a waiter for each of
+       those lines filling the wait queue, and every general tracker taken by a request to the
+       same set that finds all ways held. The waiters get their lines but no tracker, and the
+       trackers wait for ways that the waiters hold.
+     - hang
+     - One hand-off tracker that only a waiter already holding its line may take. That waiter
+       hits its way, completes and releases it, so the set always moves.
+     - ``make model`` (pipeline model, deadlocks with no hand-off tracker, passes with one);
+       top-level test not yet written
+   * - 13
+     - An agent already failed holds line A in M. A's entry turns UNKNOWN; QUERY skips the failed
+       agent, nobody reports ownership, and the requester gets stale memory in E. Evicting A has
+       the same hole, because the BINV mask omits the failed owner.
+     - data corruption
+     - A failed agent counts as timed out wherever it is the owner of a BINV, and a recovery in
+       which no agent reports ownership while any agent is failed writes the line poisoned.
+     - not built yet; test not yet written
+   * - 14
+     - A requester fails after its DAT was sent and before its COMP_ACK; the completion-wait entry
+       never frees, later requests to the line fill the wait queue and stall every agent.
+     - hang
+     - COMP_ACK is bounded by the snoop timeout; declaring an agent failed releases its
+       completion-wait entries.
+     - not built yet; test not yet written
+   * - 15
+     - During recovery an agent whose copy was taken by FWD_X, with its PUTX still outstanding,
+       reports M; if chosen as owner its stale data is written and the entry dropped while the
+       real owner holds M.
+     - data corruption
+     - An agent whose copy was taken by FWD_X, INV or BINV answers QUERY with I even while its
+       PUTX is outstanding.
+     - ``make model`` (message model, crossing included); top-level test not yet written
+   * - 16
+     - A write error on W1 is followed by the poisoned rewrite of W1 after a newer good write W2 of
+       the same line, leaving poison in place of the last store.
+     - data corruption
+     - A write is not issued while an older write of the same line waits for its B response or
+       its poisoned rewrite.
+     - memory-path smoke test only; top-level test not yet written
+   * - 17
+     - A reset in mid-traffic with reads outstanding: stale R beats for an old ARID complete a new
+       request of the same tracker after the sweep.
+     - data corruption
+     - The DRAM controller's AXI port must be reset with the slice or drained before reset; the
+       specification states it and the testbench resets its memory model with the slice.
+     - top-level reset test

@@ -1,0 +1,502 @@
+Wedgefield-HN interface specification
+=====================================
+
+This note specifies what is seen at the ports of ``wf_home_node``, in enough detail to verify the
+block without its RTL. Widths that differ between builds are given as large / small.
+
+Clock and reset
+---------------
+
+The slice has one clock, ``clk_i`` (425 MHz target), and one active-low asynchronous reset,
+``rst_ni``. Deassertion is synchronized inside the block, so the logic leaves reset two rising
+edges after ``rst_ni`` rises. APB and AXI run on the same clock and reset.
+
+A reset of the slice forgets every tracker, every waiting request and every filter entry. The
+system must therefore reset or flush the caching agents with it, and the DRAM controller's AXI
+port must be reset together with the slice (or its traffic drained before ``rst_ni`` falls). Read
+data still queued in the controller for an ARID of the old epoch would otherwise complete a new
+request of the same tracker, and a write burst cut after its first W beat would take its second
+beat from the next write.
+
+While ``rst_ni`` is low, and during the initialization sweep after it, the slice:
+
+* drives no valid on SNP, RSP out, DAT out, AR, AW and W,
+* returns no REQ or DAT-in credits and holds no SNP or DAT-out credits,
+* keeps ``m_axi_rready_o`` and ``m_axi_bready_o`` low,
+* ignores RSP in, DAT in and REQ (the fabric holds no credits, so it sends none),
+* answers APB accesses normally once out of reset (registers are usable during the sweep).
+
+The sweep writes every row of every filter bank invalid with good ECC. It takes 512 cycles in the
+large build and 256 in the small one, and starts when the synchronized reset is released. When it
+ends, the slice returns its REQ credits (per class) and DAT-in credits, one credit per channel and
+class per cycle, until every credit is returned. The fabric may send a request in the cycle after
+it has received a credit. The fabric returns its SNP and DAT-out credits to the home at any time
+after reset; the home accepts them during the sweep.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``
+     - in
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``slice_id_i``
+     - in
+     - 5
+     - slice strap, compared with PA[10:6] of every request; must be stable
+   * - ``req_valid_i``, ``req_i``
+     - in
+     - 1, 59 / 57
+     - REQ flit
+   * - ``req_crd_rtn_o``
+     - out
+     - 2
+     - REQ credit return, bit 0 READ class, bit 1 WB class, one credit per cycle per bit
+   * - ``snp_valid_o``, ``snp_o``
+     - out
+     - 1, 132 / 81
+     - SNP flit
+   * - ``snp_crd_i``
+     - in
+     - 1
+     - SNP credit return from the fabric, one credit per cycle
+   * - ``rsp_in_valid_i``, ``rsp_in_i``
+     - in
+     - 2, 2 x 19 / 2 x 16
+     - two RSP-in lanes, always sinkable
+   * - ``rsp_out_valid_o``, ``rsp_out_o``
+     - out
+     - 1, 28 / 25
+     - RSP-out flit, always sinkable by the fabric
+   * - ``dat_in_valid_i``, ``dat_in_i``
+     - in
+     - 1, 274 / 271
+     - DAT-in beat
+   * - ``dat_in_crd_rtn_o``
+     - out
+     - 1
+     - DAT-in credit return, one beat per cycle
+   * - ``dat_out_valid_o``, ``dat_out_o``
+     - out
+     - 1, 284 / 281
+     - DAT-out beat
+   * - ``dat_out_crd_i``
+     - in
+     - 1
+     - DAT-out credit return from the fabric, one beat per cycle
+   * - ``m_axi_*``
+     - 
+     - 
+     - AXI4 master, see Memory interface
+   * - ``apb_*``
+     - 
+     - 
+     - APB4 slave, see Registers
+   * - ``irq_o``
+     - out
+     - 1
+     - level interrupt, any enabled error status bit
+
+Flits
+-----
+
+Every flit is a packed structure, listed from its most significant field. Field widths: agent 6 /
+4 bits, transaction id 8 bits, home index 7 / 6 bits, epoch 2 bits, line address 42 bits (PA[47:6]).
+
+.. list-table:: Flit layouts, large build
+   :header-rows: 1
+
+   * - Flit
+     - Bits
+     - Fields
+   * - REQ
+     - 59
+     - op[58:56] src[55:50] txn[49:42] addr[41:0]
+   * - SNP
+     - 132
+     - op[131:129] dest[128:65] req_agent[64:59] req_txn[58:51] htag.idx[50:44] htag.epoch[43:42] addr[41:0]
+   * - RSP in (per lane)
+     - 19
+     - op[18:15] src[14:9] htag.idx[8:2] htag.epoch[1:0]
+   * - RSP out
+     - 28
+     - op[27:25] dest[24:19] txn[18:11] htag.idx[10:4] htag.epoch[3:2] grant[1:0]
+   * - DAT in
+     - 274
+     - src[273:268] htag.idx[267:261] htag.epoch[260:259] beat[258] poison[257] data_valid[256] data[255:0]
+   * - DAT out
+     - 284
+     - dest[283:278] txn[277:270] htag.idx[269:263] htag.epoch[262:261] beat[260] grant[259:258] poison[257] error[256] data[255:0]
+
+.. list-table:: Flit layouts, small build
+   :header-rows: 1
+
+   * - Flit
+     - Bits
+     - Fields
+   * - REQ
+     - 57
+     - op[56:54] src[53:50] txn[49:42] addr[41:0]
+   * - SNP
+     - 81
+     - op[80:78] dest[77:62] req_agent[61:58] req_txn[57:50] htag.idx[49:44] htag.epoch[43:42] addr[41:0]
+   * - RSP in (per lane)
+     - 16
+     - op[15:12] src[11:8] htag.idx[7:2] htag.epoch[1:0]
+   * - RSP out
+     - 25
+     - op[24:22] dest[21:18] txn[17:10] htag.idx[9:4] htag.epoch[3:2] grant[1:0]
+   * - DAT in
+     - 271
+     - src[270:267] htag.idx[266:261] htag.epoch[260:259] beat[258] poison[257] data_valid[256] data[255:0]
+   * - DAT out
+     - 281
+     - dest[280:277] txn[276:269] htag.idx[268:263] htag.epoch[262:261] beat[260] grant[259:258] poison[257] error[256] data[255:0]
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - Channel
+     - Encoding
+   * - REQ op
+     - 0 GETS, 1 GETX, 2 UPG, 3 PUTX, 4 to 7 reserved
+   * - SNP op
+     - 0 FWD_S, 1 FWD_X, 2 INV, 3 BINV, 4 QUERY
+   * - RSP-in op
+     - 0 ACK, 1 FWDED, 2 NODATA, 3 BINV_DATA, 4 QRY_I, 5 QRY_S, 6 QRY_E, 7 QRY_O, 8 QRY_M, 9 COMP_ACK
+   * - RSP-out op
+     - 0 COMP, 1 COMP_UPG, 2 WB_GO, 3 WB_STALE, 4 WB_ERR
+   * - grant
+     - 0 I, 1 S, 2 E, 3 M
+
+The home tag (``htag``) names a tracker (index 0 to 63 / 31) or a completion-wait entry (64 to 79
+/ 32 to 39) with a two-bit epoch that advances each time the entry is allocated. The home puts it
+on every SNP, COMP, COMP_UPG, WB_GO and DAT out, and agents return it unchanged on every response,
+COMP_ACK and DAT-in beat. The SNP ``dest`` field has one bit per agent, and the fabric delivers a
+copy of the flit to every agent whose bit is set. ``req_agent`` and ``req_txn`` name the requester
+that a forwarded owner sends its data to. DAT beats carry ``beat`` 0 and then 1; the first holds
+bytes 0 to 31 of the line.
+
+Credits and flow control
+------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Flow control
+     - Credits
+   * - REQ, READ class (GETS, GETX, UPG, reserved opcodes)
+     - credits returned by the home
+     - 16
+   * - REQ, WB class (PUTX)
+     - credits returned by the home
+     - 8
+   * - SNP
+     - credits returned by the fabric, one per flit (one flit may have many destinations)
+     - fabric's choice, at most 63
+   * - RSP in
+     - none, two lanes, always sunk
+     - 
+   * - RSP out
+     - none, one per cycle, the fabric must always sink it
+     - 
+   * - DAT in
+     - credits returned by the home, one per beat
+     - 8
+   * - DAT out
+     - credits returned by the fabric, one per beat
+     - fabric's choice, at most 63
+
+A credit is returned when the entry that it covers is freed. The home never sends an SNP flit or a
+DAT-out beat without holding a credit, and the fabric never sends a REQ flit or DAT-in beat
+without one. To reach the throughput target the fabric should grant at least 12 DAT-out credits,
+which covers a 12-cycle round trip at 0.9 beats per cycle.
+
+Agent obligations
+-----------------
+
+Agents hold each line in M, O, E, S or I and keep at most one request outstanding per line, PUTX
+included. E may become M silently. S and E lines may be dropped silently. M and O lines leave
+only by PUTX (or a snoop), and E lines may also be written back by PUTX.
+
+Agents answer every snoop at once from their stable state, even with a request of their own to
+that line outstanding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Snoop
+     - M
+     - O
+     - E
+     - S
+     - I
+   * - FWD_S
+     - data to requester, to O, FWDED
+     - data to requester, stays O, FWDED
+     - data to requester, to S, FWDED
+     - NODATA
+     - NODATA
+   * - FWD_X
+     - data to requester, to I, FWDED
+     - data to requester, to I, FWDED
+     - data to requester, to I, FWDED
+     - to I, NODATA
+     - NODATA
+   * - INV
+     - not sent
+     - not sent
+     - not sent
+     - to I, ACK
+     - ACK
+   * - BINV
+     - two DAT-in beats (data_valid 1), to I, BINV_DATA
+     - as M
+     - to I, ACK
+     - to I, ACK
+     - ACK
+   * - QUERY
+     - QRY_M, no change
+     - QRY_O
+     - QRY_E
+     - QRY_S
+     - QRY_I
+
+Forwarded data goes straight to the requester named in the snoop, with grant S for FWD_S and M
+for FWD_X. An agent whose copy was taken by FWD_X, INV or BINV is in I and answers QUERY with QRY_I,
+even while its PUTX is outstanding. An owner with a PUTX outstanding that still holds its line
+answers from that state (M or O) and keeps the line until its PUTX completes.
+
+Completion at the requester:
+
+* DAT from the home, both beats: the agent installs the grant and sends COMP_ACK with the htag of
+  the DAT beats. A DAT with ``error`` set carries grant I, is poisoned, and needs no COMP_ACK.
+* COMP with grant S or M: the agent waits for the forwarded data as well (they may arrive in
+  either order), installs the grant and sends COMP_ACK with the COMP's htag.
+* COMP_UPG: the agent, still holding S or O, becomes M and sends COMP_ACK.
+* WB_GO: the agent sends its line as two DAT-in beats with the htag of WB_GO and goes to I. It
+  sets ``data_valid`` to 0 when the line is clean (E), and then memory is not written. No COMP_ACK.
+* WB_STALE: the agent's copy was taken while its PUTX waited; it is already in I and sends nothing.
+* WB_ERR: the request was misrouted; the agent keeps its line.
+
+An agent that receives an INV, FWD_X or BINV while its UPG is outstanding goes to I, answers, and
+later receives the UPG's completion as for a GETX (DAT or COMP with grant M).
+
+Protocol
+--------
+
+The filter entry of a line is S (sharers, memory clean), EM (one owner in E or M), O (owner plus
+sharers, memory stale) or UNKNOWN (tag known, holders lost). An owner id is exact and never also
+in the sharer field. A sharer set may be a superset of the real holders, and a listed owner may
+have dropped or downgraded its E line. The entry is written with its final state when the request
+looks it up, and the line stays blocked until the requester's COMP_ACK.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request from R
+     - Filter entry
+     - Snoops
+     - Data
+     - Completion to R
+     - Entry written
+   * - GETS
+     - none
+     - none
+     - memory
+     - DAT, grant E
+     - EM, owner R
+   * - GETS
+     - S
+     - none
+     - memory
+     - DAT, grant S
+     - S plus R
+   * - GETS
+     - EM or O, owner R
+     - none
+     - memory
+     - DAT, E if no sharers, else S
+     - EM owner R, or S with the sharers plus R
+   * - GETS
+     - EM or O, owner X
+     - FWD_S to X
+     - X, memory on NODATA
+     - COMP S, or DAT S on NODATA
+     - O, owner X, sharers plus R
+   * - GETX
+     - none
+     - none
+     - memory
+     - DAT, grant M
+     - EM, owner R
+   * - GETX
+     - S, or EM or O with owner R
+     - INV to sharers except R
+     - memory
+     - DAT M once every ack is in
+     - EM, owner R
+   * - GETX
+     - EM or O, owner X
+     - FWD_X to X, INV to sharers except R and X
+     - X, memory on NODATA
+     - COMP M once every response is in, or DAT M on NODATA
+     - EM, owner R
+   * - UPG
+     - R is owner, or an exactly listed sharer
+     - INV to every other holder
+     - none
+     - COMP_UPG once every ack is in
+     - EM, owner R
+   * - UPG
+     - R not listed exactly
+     - as GETX
+     - 
+     - 
+     - 
+   * - PUTX
+     - owner R
+     - none
+     - DAT in after WB_GO
+     - WB_GO
+     - EM becomes invalid, O becomes S
+   * - PUTX
+     - owner not R, or no entry
+     - none
+     - none
+     - WB_STALE
+     - unchanged
+
+Memory is valid whenever a forward is answered NODATA, because a dirty owner writes back before it
+drops a line, and for the same reason a requester still listed as owner held the line clean. In
+the large build, a coarse sharer bit never counts as an exact listing, and an INV mask expanded
+from the coarse vector leaves out the requester, the forwarded owner and failed agents.
+
+A read completes with DAT only when its memory data is in and every ack of its INV snoops is in,
+or with COMP once the owner answered FWDED and every other response is in. The home sends the
+completion with a completion-wait entry's htag when one is free, and otherwise with the tracker's
+own htag. A request whose filter set has no free or evictable way waits and is replayed, and the
+order of requests to different lines is free.
+
+Allocation evicts a victim when the set has no invalid way. Victims are chosen by tree-PLRU over
+ways whose line is not in flight and that are not LOST or UNKNOWN. The victim leaves the filter in
+the same write and is snooped with BINV to its owner and sharers, so every agent holding it drops
+it. A dirty owner returns its data on DAT in and the home writes it to memory.
+
+Meeting points
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests that meet
+     - Outcome
+   * - Two requests to one line
+     - served one after the other in arrival order at the home; the second sees the filter entry
+       written by the first and is served only after the first's COMP_ACK (or, for PUTX, after
+       its data is in the writeback buffer)
+   * - Two GETX to a Modified line
+     - the first is forwarded from the owner; the second is then forwarded from the first
+       requester
+   * - UPG from R and GETX from X, R a sharer
+     - whichever arrives first is served first; if GETX wins, R is invalidated and its UPG is
+       then served as a GETX (R no longer listed exactly)
+   * - PUTX from owner R crossing FWD_S
+     - R forwards and stays owner; its PUTX is then accepted (WB_GO, entry O becomes S)
+   * - PUTX from owner R crossing FWD_X
+     - R forwards and goes to I; its PUTX then gets WB_STALE
+   * - PUTX from owner R crossing BINV of its line
+     - R sends its data to the home on BINV and goes to I; its PUTX then gets WB_STALE
+   * - Requests to different lines of one set
+     - served in any order; a request that finds every way busy or damaged waits until a line
+       of its set retires
+   * - A request to a line that another request picks as its victim
+     - the request waits until the back-invalidation of that line completes, then misses and
+       allocates afresh; requests behind it stay behind it
+   * - A read to a line whose writeback is in the buffer
+     - the read is issued to memory only after that write's B response
+   * - Two writebacks of one line
+     - written to memory in the order their data arrived, the second only after the first's B
+   * - Full wait queue, full class FIFO
+     - the class stalls and returns no credits; the other class goes on
+   * - No completion-wait entry free
+     - the tracker itself waits for COMP_ACK; nothing is seen at the ports except the htag
+   * - Back-invalidation trackers all busy
+     - the allocating request waits for one to free
+
+Memory interface
+----------------
+
+The AXI4 master has 256-bit data and reads and writes whole lines as INCR bursts of two beats
+(ARLEN and AWLEN 1, ARSIZE and AWSIZE 5). ARID is the tracker index (6 / 5 bits). Every write uses
+AWID 0, and writes are issued in the order their data became complete. WSTRB is all ones.
+The address is the full PA of the line with bits [5:0] zero.
+
+* RUSER (1 bit per beat) marks poisoned read data. An RRESP other than OKAY also poisons the line.
+  Either makes both DAT-out beats to the requester poisoned, and an RRESP error is logged.
+* WUSER (1 bit per beat) marks poisoned write data. Poison received on DAT in is written with
+  WUSER set.
+* A BRESP other than OKAY is logged, and the line is written once more with WUSER poison. A later write of the same line is not issued until that rewrite's B response.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high whenever the slice is out of reset and
+  initialized.
+
+Errors, timeouts and recovery
+-----------------------------
+
+.. list-table:: Error completions
+   :header-rows: 1
+
+   * - Cause
+     - Completion
+   * - Read-class request with wrong slice bits or a reserved opcode
+     - DAT with error, poison and grant I; no COMP_ACK; the filter is not touched
+   * - PUTX with wrong slice bits
+     - WB_ERR; the agent keeps its line
+   * - PUTX whose requester is not the owner
+     - WB_STALE
+   * - Memory read error, or poison from memory
+     - DAT with poison and the protocol's grant
+
+Snoop timeout. Every snoop has one programmable bound (register ``SNOOP_TIMEOUT``, in cycles). An
+agent that has not answered when the bound expires is declared failed. It is set in the
+failed-agent mask, the event is logged, it is left out of every later snoop mask until software
+clears its bit, and its later responses are dropped. A requester waiting on a forward to a failed
+owner gets memory data marked poisoned. When a BINV to an owner or a QUERY times out, or the data
+after WB_GO never comes within the bound, the home writes the line to memory marked poisoned, so
+every later read returns poison. An agent declared failed is treated as timed out wherever it is
+the owner of a BINV, and a recovery in which no agent reports ownership while an agent is failed
+writes the line poisoned, because the failed agent may have held it dirty. The COMP_ACK that
+closes a completion is bounded in the same way: an agent that does not acknowledge is declared
+failed and its completion-wait entries are released.
+
+Dropped responses. A response whose htag names an index that is not waiting for it, whose epoch
+is stale, or whose agent is not pending or has failed, is dropped and logged.
+
+Filter errors. A single-bit error is corrected, written back corrected and counted. An
+uncorrectable error in the state word of a way makes that way UNKNOWN with its tag kept. In one
+way's tag word it is rebuilt from the set's parity word. If two ways of a set lose their tags,
+both become LOST (valid without a tag) and the set covers by broadcast every line that misses in
+it. An error in the parity word is repaired by recomputing it.
+
+Recovery. A request that hits an UNKNOWN way, or misses in a set that has a LOST way, keeps its line
+and broadcasts QUERY for it to every agent that has not failed, the requester included. The
+answers give the holder set and the owner (the agent that answered E, O or M), and the request is
+then replayed with that result, which writes the rebuilt entry. If nobody holds the line, the
+request allocates normally. The scrubber starts the same recovery for an UNKNOWN way it finds.
+
+Registers
+---------
+
+.. include:: registers.rst
