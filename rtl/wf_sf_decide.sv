@@ -28,8 +28,7 @@ module wf_sf_decide
     output logic entry_write_o,
     output way_t entry_way_o,
     output sf_tag_word_t entry_tag_o,
-    output sf_state_word_t entry_state_o,  // sharers before the add in W
-    output logic entry_add_o,
+    output sf_state_word_t entry_state_o,
     output logic [PlruW-1:0] plru_o
 );
 
@@ -88,7 +87,7 @@ module wf_sf_decide
 
   agent_mask_t cur_holders;
   logic        cur_listed;
-  sharer_t     cur_add_unused;
+  sharer_t     cur_added;
   sharer_t     cur_remove_unused;
   agent_mask_t cur_broadcast_unused;
   sharer_t     cur_encode_unused;
@@ -97,7 +96,7 @@ module wf_sf_decide
       .sharers_i  (cur.sharers),
       .agent_i    (op_i.agent),
       .mask_i     ('0),
-      .add_o      (cur_add_unused),
+      .add_o      (cur_added),
       .remove_o   (cur_remove_unused),
       .listed_o   (cur_listed),
       .expand_o   (cur_holders),
@@ -286,7 +285,6 @@ module wf_sf_decide
   assign commit_o = tracked && (outcome == RES_DONE);
   assign entry_write_o = commit_o && (has_way || need_alloc);
   assign entry_way_o = target_way;
-  assign entry_add_o = new_valid && new_add;
   assign plru_o = (entry_write_o && new_valid && (op_i.op != REQ_PUTX)) ? plru_touched : plru_i;
 
   always_comb begin
@@ -297,7 +295,7 @@ module wf_sf_decide
       entry_tag_o.tag       = local_tag(op_i.addr);
       entry_state_o.state   = new_state;
       entry_state_o.owner   = (new_state == SF_S) ? '0 : new_owner;
-      entry_state_o.sharers = new_sharers;
+      entry_state_o.sharers = new_add ? cur_added : new_sharers;
     end
   end
 

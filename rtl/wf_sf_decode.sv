@@ -14,7 +14,8 @@ module wf_sf_decode
     input  tag_t                           tag_i,
     output sf_tag_word_t   [   SfWays-1:0] tags_o,
     output sf_state_word_t [   SfWays-1:0] states_o,
-    output way_mask_t                      hit_o,
+    output way_mask_t                      hit_o,          // clean ways only
+    output way_mask_t                      tag_clean_o,    // tag word read without error
     output way_mask_t                      ue_ways_o,      // tag or state word uncorrectable
     output logic                           fix_o,          // the row must be written back
     output logic                           err_valid_o,
@@ -120,7 +121,20 @@ module wf_sf_decode
         states_o[way] = '0;
       end
 
-      hit_o[way] = tags_o[way].valid && !tags_o[way].lost && (tags_o[way].tag == tag_i);
+    end
+  end
+
+  // RAW TAG COMPARE
+  // The compare runs on the word as read, beside the syndrome. A way whose tag word has a
+  // non-zero syndrome is compared after correction in the next stage.
+  sf_tag_word_t [SfWays-1:0] tag_raw;
+
+  always_comb begin
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      tag_raw[way] = tag_row_i[way*TagCodeW+:TagWordW];
+      tag_clean_o[way] = (tag_syn[way] == '0);
+      hit_o[way] = tag_clean_o[way] && tag_raw[way].valid && !tag_raw[way].lost &&
+          (tag_raw[way].tag == tag_i);
     end
   end
 
@@ -131,21 +145,59 @@ module wf_sf_decode
   // ERROR EVENT
   // Only one event per row is reported: uncorrectable before corrected, then tag, state and parity
   // words, lowest way first.
-  way_t tag_ue_way;
-  way_t state_ue_way;
-  way_t tag_ce_way;
-  way_t state_ce_way;
+  // Lowest flagged way by a prefix OR, and its syndrome through the one-hot select
+  function automatic way_mask_t way_lowest(way_mask_t mask);
+    way_mask_t below;
+    below = mask << 1;
+    for (int unsigned shift = 1; shift < SfWays; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return mask & ~below;
+  endfunction
+
+  function automatic way_t way_index(way_mask_t onehot);
+    way_t idx;
+    idx = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      if (onehot[way]) begin
+        idx = idx | way_t'(way);
+      end
+    end
+    return idx;
+  endfunction
+
+  way_mask_t                   tag_ue_first;
+  way_mask_t                   state_ue_first;
+  way_mask_t                   tag_ce_first;
+  way_mask_t                   state_ce_first;
+  way_t                        tag_ue_way;
+  way_t                        state_ue_way;
+  way_t                        tag_ce_way;
+  way_t                        state_ce_way;
+  logic      [  TagCheckW-1:0] tag_ue_syn;
+  logic      [StateCheckW-1:0] state_ue_syn;
+  logic      [  TagCheckW-1:0] tag_ce_syn;
+  logic      [StateCheckW-1:0] state_ce_syn;
+
+  assign tag_ue_first   = way_lowest(tag_ue);
+  assign state_ue_first = way_lowest(state_ue);
+  assign tag_ce_first   = way_lowest(tag_ce);
+  assign state_ce_first = way_lowest(state_ce);
+  assign tag_ue_way     = way_index(tag_ue_first);
+  assign state_ue_way   = way_index(state_ue_first);
+  assign tag_ce_way     = way_index(tag_ce_first);
+  assign state_ce_way   = way_index(state_ce_first);
 
   always_comb begin
-    tag_ue_way   = '0;
-    state_ue_way = '0;
-    tag_ce_way   = '0;
-    state_ce_way = '0;
-    for (int way = SfWays - 1; way >= 0; way--) begin
-      if (tag_ue[way]) tag_ue_way = way_t'(way);
-      if (state_ue[way]) state_ue_way = way_t'(way);
-      if (tag_ce[way]) tag_ce_way = way_t'(way);
-      if (state_ce[way]) state_ce_way = way_t'(way);
+    tag_ue_syn   = '0;
+    state_ue_syn = '0;
+    tag_ce_syn   = '0;
+    state_ce_syn = '0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      tag_ue_syn |= tag_syn[way] & {TagCheckW{tag_ue_first[way]}};
+      state_ue_syn |= state_syn[way] & {StateCheckW{state_ue_first[way]}};
+      tag_ce_syn |= tag_syn[way] & {TagCheckW{tag_ce_first[way]}};
+      state_ce_syn |= state_syn[way] & {StateCheckW{state_ce_first[way]}};
     end
   end
 
@@ -158,23 +210,23 @@ module wf_sf_decode
     if (tag_ue != '0) begin
       err_cls_o      = ERR_SF_UE;
       err_way_o      = tag_ue_way;
-      err_syndrome_o = 8'(tag_syn[tag_ue_way]);
+      err_syndrome_o = 8'(tag_ue_syn);
     end else if (state_ue != '0) begin
       err_cls_o      = ERR_SF_UE;
       err_word_o     = ECC_WORD_STATE;
       err_way_o      = state_ue_way;
-      err_syndrome_o = 8'(state_syn[state_ue_way]);
+      err_syndrome_o = 8'(state_ue_syn);
     end else if (parity_ue) begin
       err_cls_o      = ERR_SF_UE;
       err_word_o     = ECC_WORD_PARITY;
       err_syndrome_o = 8'(parity_syn);
     end else if (tag_ce != '0) begin
       err_way_o      = tag_ce_way;
-      err_syndrome_o = 8'(tag_syn[tag_ce_way]);
+      err_syndrome_o = 8'(tag_ce_syn);
     end else if (state_ce != '0) begin
       err_word_o     = ECC_WORD_STATE;
       err_way_o      = state_ce_way;
-      err_syndrome_o = 8'(state_syn[state_ce_way]);
+      err_syndrome_o = 8'(state_ce_syn);
     end else if (parity_ce) begin
       err_word_o     = ECC_WORD_PARITY;
       err_syndrome_o = 8'(parity_syn);

@@ -1,4 +1,4 @@
-// Row write data: sharer add for the committed way, parity word, SECDED encode and injection.
+// Row write data: parity word, SECDED encode and injection.
 module wf_sf_encode
   import wf_cfg_pkg::*;
   import wf_pkg::*;
@@ -11,44 +11,13 @@ module wf_sf_encode
 ) (
     input  sf_tag_word_t   [   SfWays-1:0] tags_i,
     input  sf_state_word_t [   SfWays-1:0] states_i,
-    input  logic                           add_i,
-    input  way_t                           add_way_i,
-    input  agent_t                         add_agent_i,
     input  logic                           inj_i,
     input  ecc_word_e                      inj_word_i,
     input  logic                           inj_double_i,
     input  way_t                           inj_way_i,
-    output sf_state_word_t [   SfWays-1:0] states_o,
     output logic           [  TagRowW-1:0] tag_row_o,
     output logic           [StateRowW-1:0] state_row_o
 );
-
-  // SHARER ADD
-  sharer_t     added;
-  sharer_t     remove_unused;
-  logic        listed_unused;
-  agent_mask_t expand_unused;
-  agent_mask_t broadcast_unused;
-  sharer_t     encode_unused;
-
-  wf_sharer_codec u_codec (
-      .sharers_i  (states_i[add_way_i].sharers),
-      .agent_i    (add_agent_i),
-      .mask_i     ('0),
-      .add_o      (added),
-      .remove_o   (remove_unused),
-      .listed_o   (listed_unused),
-      .expand_o   (expand_unused),
-      .broadcast_o(broadcast_unused),
-      .encode_o   (encode_unused)
-  );
-
-  always_comb begin
-    states_o = states_i;
-    if (add_i) begin
-      states_o[add_way_i].sharers = added;
-    end
-  end
 
   // PARITY WORD
   logic [ParityWordW-1:0] parity;
@@ -78,7 +47,7 @@ module wf_sf_encode
     wf_secded_enc #(
         .Width(StateWordW)
     ) u_state_enc (
-        .data_i(states_o[way]),
+        .data_i(states_i[way]),
         .code_o(state_clean[way*StateCodeW+:StateCodeW])
     );
   end

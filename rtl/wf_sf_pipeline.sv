@@ -74,6 +74,7 @@ module wf_sf_pipeline
   // STAGE REGISTERS
   logic                          d_valid_q;
   sf_op_t                        d_op_q;
+  logic           [NumBanks-1:0] d_bank_sel_q;  // one-hot bank read in E
 
   logic                          c_valid_q;
   sf_op_t                        c_op_q;
@@ -84,6 +85,7 @@ module wf_sf_pipeline
   state_row_t                    c_states_q;
   plru_t                         c_plru_q;
   way_mask_t                     c_hit_q;
+  way_mask_t                     c_tag_clean_q;
   way_mask_t                     c_ue_ways_q;
   logic                          c_fix_q;
   logic                          c_err_valid_q;
@@ -101,8 +103,6 @@ module wf_sf_pipeline
   plru_t                         w_plru_q;
   logic                          w_hold_q;  // a tracker committed way w_way_q
   way_t                          w_way_q;
-  logic                          w_add_q;
-  agent_t                        w_add_agent_q;
 
   logic                          last_valid_q;
   set_t                          last_set_q;
@@ -196,21 +196,38 @@ module wf_sf_pipeline
   // E TO D
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q <= 1'b0;
-      d_op_q    <= '0;
+      d_valid_q    <= 1'b0;
+      d_op_q       <= '0;
+      d_bank_sel_q <= '0;
     end else begin
       d_valid_q <= e_valid;
       if (e_valid) begin
-        d_op_q <= e_op;
+        d_op_q       <= e_op;
+        d_bank_sel_q <= bank_read;
       end
     end
   end
 
   // D: DECODE AND TAG COMPARE
-  bank_t            d_bank;
+  logic  [  TagRowW-1:0] d_tag_row;
+  logic  [StateRowW-1:0] d_state_row;
+  plru_t                 d_plru;
+
+  always_comb begin
+    d_tag_row   = '0;
+    d_state_row = '0;
+    d_plru      = '0;
+    for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+      d_tag_row |= tag_rdata[bank] & {TagRowW{d_bank_sel_q[bank]}};
+      d_state_row |= state_rdata[bank] & {StateRowW{d_bank_sel_q[bank]}};
+      d_plru |= plru_rdata[bank] & {PlruW{d_bank_sel_q[bank]}};
+    end
+  end
+
   tag_row_t         d_tags;
   state_row_t       d_states;
   way_mask_t        d_hit;
+  way_mask_t        d_tag_clean;
   way_mask_t        d_ue_ways;
   logic             d_fix;
   logic             d_err_valid;
@@ -219,16 +236,16 @@ module wf_sf_pipeline
   way_t             d_err_way;
   logic       [7:0] d_err_syndrome;
 
-  assign d_bank     = set_bank(local_set(d_op_q.addr));
   assign held_set_o = local_set(d_op_q.addr);
 
   wf_sf_decode u_decode (
-      .tag_row_i     (tag_rdata[d_bank]),
-      .state_row_i   (state_rdata[d_bank]),
+      .tag_row_i     (d_tag_row),
+      .state_row_i   (d_state_row),
       .tag_i         (local_tag(d_op_q.addr)),
       .tags_o        (d_tags),
       .states_o      (d_states),
       .hit_o         (d_hit),
+      .tag_clean_o   (d_tag_clean),
       .ue_ways_o     (d_ue_ways),
       .fix_o         (d_fix),
       .err_valid_o   (d_err_valid),
@@ -312,8 +329,9 @@ module wf_sf_pipeline
       c_held_q          <= held_ways_i;
       c_tags_q          <= d_tags;
       c_states_q        <= d_states;
-      c_plru_q          <= plru_rdata[d_bank];
+      c_plru_q          <= d_plru;
       c_hit_q           <= d_hit;
+      c_tag_clean_q     <= d_tag_clean;
       c_ue_ways_q       <= d_ue_ways;
       c_err_cls_q       <= d_err_cls;
       c_err_word_q      <= d_err_word;
@@ -329,7 +347,6 @@ module wf_sf_pipeline
   // replace it whole. A replaced read raises no error event and needs no repair.
   set_t       c_set;
   tag_t       c_tag;
-  state_row_t w_states_final;
   logic       from_w;
   logic       from_last;
   logic       bypassed;
@@ -337,6 +354,7 @@ module wf_sf_pipeline
   state_row_t m_states;
   plru_t      m_plru;
   way_mask_t  m_hit;
+  way_mask_t  ram_hit;
   way_mask_t  w_hit;
   way_mask_t  last_hit;
   way_mask_t  excluded;
@@ -349,6 +367,8 @@ module wf_sf_pipeline
 
   always_comb begin
     for (int unsigned way = 0; way < SfWays; way++) begin
+      ram_hit[way] = c_tag_clean_q[way] ? c_hit_q[way] : c_tags_q[way].valid &&
+          !c_tags_q[way].lost && (c_tags_q[way].tag == c_tag);
       w_hit[way] = w_tags_q[way].valid && !w_tags_q[way].lost && (w_tags_q[way].tag == c_tag);
       last_hit[way] = last_tags_q[way].valid && !last_tags_q[way].lost &&
           (last_tags_q[way].tag == c_tag);
@@ -358,7 +378,7 @@ module wf_sf_pipeline
   always_comb begin
     if (from_w) begin
       m_tags   = w_tags_q;
-      m_states = w_states_final;
+      m_states = w_states_q;
       m_plru   = w_plru_q;
       m_hit    = w_hit;
     end else if (from_last) begin
@@ -370,7 +390,7 @@ module wf_sf_pipeline
       m_tags   = c_tags_q;
       m_states = c_states_q;
       m_plru   = c_plru_q;
-      m_hit    = c_hit_q;
+      m_hit    = ram_hit;
     end
   end
 
@@ -395,7 +415,6 @@ module wf_sf_pipeline
   way_t           entry_way;
   sf_tag_word_t   entry_tag;
   sf_state_word_t entry_state;
-  logic           entry_add;
   plru_t          c_plru_new;
   logic           c_write;
 
@@ -423,7 +442,6 @@ module wf_sf_pipeline
       .entry_way_o    (entry_way),
       .entry_tag_o    (entry_tag),
       .entry_state_o  (entry_state),
-      .entry_add_o    (entry_add),
       .plru_o         (c_plru_new)
   );
 
@@ -436,24 +454,21 @@ module wf_sf_pipeline
       w_set_q   <= '0;
       w_hold_q  <= 1'b0;
       w_way_q   <= '0;
-      w_add_q   <= 1'b0;
     end else begin
       w_valid_q <= c_write;
       if (c_write) begin
         w_set_q  <= c_set;
         w_hold_q <= entry_write;
         w_way_q  <= entry_write ? entry_way : '0;
-        w_add_q  <= entry_write && entry_add;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (c_write) begin
-      w_tags_q      <= m_tags;
-      w_states_q    <= m_states;
-      w_plru_q      <= c_plru_new;
-      w_add_agent_q <= c_op_q.agent;
+      w_tags_q   <= m_tags;
+      w_states_q <= m_states;
+      w_plru_q   <= c_plru_new;
       if (entry_write) begin
         w_tags_q[entry_way]   <= entry_tag;
         w_states_q[entry_way] <= entry_state;
@@ -538,23 +553,38 @@ module wf_sf_pipeline
 
   assign inj_done_o = inj_done_q;
 
-  // The sweep writes the all-invalid row through the same encoders.
+  // The sweep writes the code of the all-invalid row, selected after the encoders so that the
+  // write data path starts at the W registers.
+  logic [  TagRowW-1:0] row_tag_code;
+  logic [StateRowW-1:0] row_state_code;
+  logic [  TagRowW-1:0] empty_tag_code;
+  logic [StateRowW-1:0] empty_state_code;
+
   wf_sf_encode u_encode (
-      .tags_i      (init_done_q ? w_tags_q : tag_row_t'('0)),
-      .states_i    (init_done_q ? w_states_q : state_row_t'('0)),
-      .add_i       (init_done_q && w_add_q),
-      .add_way_i   (w_way_q),
-      .add_agent_i (w_add_agent_q),
+      .tags_i      (w_tags_q),
+      .states_i    (w_states_q),
       .inj_i       (inj_apply),
       .inj_word_i  (inj_word_i),
       .inj_double_i(inj_double_i),
       .inj_way_i   (w_way_q),
-      .states_o    (w_states_final),
-      .tag_row_o   (tag_wdata),
-      .state_row_o (state_wdata)
+      .tag_row_o   (row_tag_code),
+      .state_row_o (row_state_code)
   );
 
-  assign plru_wdata = init_done_q ? w_plru_q : '0;
+  wf_sf_encode u_empty_encode (
+      .tags_i      (tag_row_t'('0)),
+      .states_i    (state_row_t'('0)),
+      .inj_i       (1'b0),
+      .inj_word_i  (ECC_WORD_TAG),
+      .inj_double_i(1'b0),
+      .inj_way_i   ('0),
+      .tag_row_o   (empty_tag_code),
+      .state_row_o (empty_state_code)
+  );
+
+  assign tag_wdata   = init_done_q ? row_tag_code : empty_tag_code;
+  assign state_wdata = init_done_q ? row_state_code : empty_state_code;
+  assign plru_wdata  = init_done_q ? w_plru_q : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -575,7 +605,7 @@ module wf_sf_pipeline
   always_ff @(posedge clk_i) begin
     if (w_valid_q) begin
       last_tags_q   <= w_tags_q;
-      last_states_q <= w_states_final;
+      last_states_q <= w_states_q;
       last_plru_q   <= w_plru_q;
     end
   end
@@ -590,7 +620,7 @@ module wf_sf_pipeline
   agent_mask_t    check_broadcast_unused;
   sharer_t        check_encode_unused;
 
-  assign w_entry = w_states_final[w_way_q];
+  assign w_entry = w_states_q[w_way_q];
 
   wf_sharer_codec u_check_codec (
       .sharers_i  (w_entry.sharers),
