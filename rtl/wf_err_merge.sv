@@ -22,6 +22,7 @@ module wf_err_merge
   logic     [NumSrc-1:0] take;
   logic     [  SrcW-1:0] take_idx;
   logic                  take_any;
+  err_evt_t              take_err;
   logic                  err_valid_q;
   err_evt_t              err_q;
 
@@ -47,6 +48,15 @@ module wf_err_merge
     end
   end
 
+  always_comb begin
+    take_err = '0;
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      if (take[s]) begin
+        take_err = hold_q[s];
+      end
+    end
+  end
+
   assign src_ready_o = ~hold_valid_q | take;
 
   // HOLDING REGISTERS
@@ -66,7 +76,7 @@ module wf_err_merge
       end
       err_valid_q <= take_any;
       if (take_any) begin
-        err_q  <= hold_q[take_idx];
+        err_q  <= take_err;
         last_q <= take_idx;
       end
     end

@@ -74,18 +74,29 @@ module wf_snoop_unit
   localparam int unsigned ErrLane = 1;
   localparam int unsigned NumErrSrc = 1 + RspInLanes;
 
-  function automatic trk_t trk_first(trk_mask_t mask);
+  // Lowest set bit by a prefix OR, so the depth grows with the log of the tracker count
+  function automatic trk_mask_t trk_lowest(trk_mask_t mask);
+    trk_mask_t below;
+    below = mask << 1;
+    for (int unsigned shift = 1; shift < NumTrk; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return mask & ~below;
+  endfunction
+
+  function automatic trk_t trk_index(trk_mask_t onehot);
     trk_t idx;
-    logic found;
-    idx   = '0;
-    found = 1'b0;
+    idx = '0;
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      if (mask[t] && !found) begin
-        idx   = trk_t'(t);
-        found = 1'b1;
+      if (onehot[t]) begin
+        idx = idx | trk_t'(t);
       end
     end
     return idx;
+  endfunction
+
+  function automatic trk_t trk_first(trk_mask_t mask);
+    return trk_index(trk_lowest(mask));
   endfunction
 
   function automatic agent_t agent_first(agent_mask_t mask);
@@ -205,30 +216,133 @@ module wf_snoop_unit
 
   assign eligible_high = eligible & (trk_mask_t'('1) << ({1'b0, rr_last_q} + (TrkW + 1)'(1'b1)));
 
-  assign queued_any = (eligible != '0);
-  assign queued_trk = (eligible_high != '0) ? trk_first(eligible_high) : trk_first(eligible);
+  trk_mask_t queued_grant;
+
+  assign queued_any   = (eligible != '0);
+  assign queued_grant = (eligible_high != '0) ? trk_lowest(eligible_high) : trk_lowest(eligible);
+  assign queued_trk   = trk_index(queued_grant);
+
+  // TARGETS PER JOB
+  // A queued INV, BINV or QUERY goes to the pending agents that have not failed, without the
+  // forward target. Each job's bit is ready from registers, so the send decision only has to
+  // pick the granted one.
+  trk_mask_t has_targets;
+  trk_mask_t sendable;
+
+  for (genvar t = 0; t < NumTrk; t++) begin : g_targets
+    agent_mask_t fwd_bit;
+
+    assign fwd_bit = fwd_valid_q[t] ? agent_onehot(fwd_agent_q[t]) : '0;
+    assign has_targets[t] = (pending_q[t] & ~failed_mask_i & ~fwd_bit) != '0;
+    assign sendable[t] = fwd_todo_q[t] || has_targets[t];
+  end
 
   // ISSUE SELECT
+  // Both flits are built from the job state alone. The credit and the queue state pick one late,
+  // so they do not reach the wide flit muxes through the direct decision.
   logic        queued_issue;
+  logic        direct_gate;
+  logic        res_sel_fwd;
+  logic        res_sel_inv;
+  logic        binv_sel;
   logic        direct_issue;
   logic        direct_fwd;
   logic        direct_inv;
   logic        direct_binv;
   agent_mask_t queued_dest;
+  snp_flit_t   queued_flit;
+  snp_flit_t   direct_flit;
   snp_flit_t   snp_d;
   logic        snp_valid_d;
 
   assign queued_issue = queued_any && snp_credit;
-  assign direct_issue = !queued_any && snp_credit && ((res_load && (res_fwd || res_inv)) ||
-                                                      (binv_load && binv_direct_ok));
-  assign direct_fwd = direct_issue && res_load && res_fwd;
-  assign direct_inv = direct_issue && res_load && !res_fwd && res_inv;
-  assign direct_binv = direct_issue && !direct_fwd && !direct_inv;
+  assign direct_gate = !queued_any && snp_credit;
+  assign res_sel_fwd = res_load && res_fwd;
+  assign res_sel_inv = res_load && !res_fwd && res_inv;
+  assign binv_sel = !res_sel_fwd && !res_sel_inv && binv_load && binv_direct_ok;
+  assign direct_fwd = direct_gate && res_sel_fwd;
+  assign direct_inv = direct_gate && res_sel_inv;
+  assign direct_binv = direct_gate && binv_sel;
+  assign direct_issue = direct_fwd || direct_inv || direct_binv;
+
+  // The granted job is read through its one-hot grant, which avoids an encode and decode
+  job_kind_e   queued_kind;
+  logic        queued_fwd_todo;
+  logic        queued_fwd_valid;
+  snp_op_e     queued_fwd_op;
+  agent_t      queued_fwd_agent;
+  agent_mask_t queued_pending;
+  agent_t      queued_req_agent;
+  txn_t        queued_req_txn;
+  local_addr_t queued_addr;
 
   always_comb begin
-    queued_dest = pending_q[queued_trk] & ~failed_mask_i;
-    if (fwd_valid_q[queued_trk]) begin
-      queued_dest[fwd_agent_q[queued_trk]] = 1'b0;
+    logic [1:0] kind_bits;
+    logic [$bits(snp_op_e)-1:0] op_bits;
+    kind_bits        = '0;
+    op_bits          = '0;
+    queued_fwd_todo  = 1'b0;
+    queued_fwd_valid = 1'b0;
+    queued_fwd_agent = '0;
+    queued_pending   = '0;
+    queued_req_agent = '0;
+    queued_req_txn   = '0;
+    queued_addr      = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      kind_bits |= kind_q[t] & {2{queued_grant[t]}};
+      op_bits |= fwd_op_q[t] & {$bits(snp_op_e) {queued_grant[t]}};
+      queued_fwd_todo |= fwd_todo_q[t] && queued_grant[t];
+      queued_fwd_valid |= fwd_valid_q[t] && queued_grant[t];
+      queued_fwd_agent |= fwd_agent_q[t] & {AgentW{queued_grant[t]}};
+      queued_pending |= pending_q[t] & {NumAgents{queued_grant[t]}};
+      queued_req_agent |= req_agent_q[t] & {AgentW{queued_grant[t]}};
+      queued_req_txn |= req_txn_q[t] & {$bits(txn_t) {queued_grant[t]}};
+      queued_addr |= addr_q[t] & {$bits(local_addr_t) {queued_grant[t]}};
+    end
+    queued_kind   = job_kind_e'(kind_bits);
+    queued_fwd_op = snp_op_e'(op_bits);
+  end
+
+  always_comb begin
+    queued_dest = queued_pending & ~failed_mask_i;
+    if (queued_fwd_valid) begin
+      queued_dest[queued_fwd_agent] = 1'b0;
+    end
+  end
+
+  always_comb begin
+    queued_flit = '0;
+    if (queued_fwd_todo) begin
+      queued_flit.op   = queued_fwd_op;
+      queued_flit.dest = agent_onehot(queued_fwd_agent);
+    end else begin
+      queued_flit.op   = mask_op(queued_kind);
+      queued_flit.dest = queued_dest;
+    end
+    queued_flit.req_agent = queued_req_agent;
+    queued_flit.req_txn = queued_req_txn;
+    queued_flit.htag.idx = home_idx_t'(queued_trk);
+    queued_flit.htag.epoch = epochs_i[queued_trk];
+    queued_flit.addr = local_line(queued_addr, slice_id_i);
+  end
+
+  always_comb begin
+    direct_flit = '0;
+    if (res_sel_fwd || res_sel_inv) begin
+      direct_flit.op = res_sel_fwd ? res_i.fwd_op : SNP_INV;
+      direct_flit.dest = res_sel_fwd ? res_fwd_mask : res_inv_mask;
+      direct_flit.req_agent = res_i.agent;
+      direct_flit.req_txn = res_i.txn;
+      direct_flit.htag.idx = home_idx_t'(res_i.trk);
+      direct_flit.htag.epoch = epochs_i[res_i.trk];
+      direct_flit.addr = local_line(res_i.addr, slice_id_i);
+    end else if (binv_sel) begin
+      direct_flit.op = SNP_BINV;
+      direct_flit.dest = binv_mask;
+      direct_flit.htag.idx = home_idx_t'(res_i.binv_trk);
+      // The tracker table advances this epoch in the same cycle it allocates the tracker.
+      direct_flit.htag.epoch = epochs_i[res_i.binv_trk] + 1'b1;
+      direct_flit.addr = local_line(res_i.binv_addr, slice_id_i);
     end
   end
 
@@ -236,39 +350,15 @@ module wf_snoop_unit
     snp_d = '0;
     snp_valid_d = 1'b0;
     if (queued_issue) begin
-      if (fwd_todo_q[queued_trk]) begin
-        snp_d.op   = fwd_op_q[queued_trk];
-        snp_d.dest = agent_onehot(fwd_agent_q[queued_trk]);
-      end else begin
-        snp_d.op   = mask_op(kind_q[queued_trk]);
-        snp_d.dest = queued_dest;
-      end
-      snp_d.req_agent = req_agent_q[queued_trk];
-      snp_d.req_txn = req_txn_q[queued_trk];
-      snp_d.htag.idx = home_idx_t'(queued_trk);
-      snp_d.htag.epoch = epochs_i[queued_trk];
-      snp_d.addr = local_line(addr_q[queued_trk], slice_id_i);
-      snp_valid_d = (snp_d.dest != '0);
-    end else if (direct_binv) begin
-      snp_d.op = SNP_BINV;
-      snp_d.dest = binv_mask;
-      snp_d.htag.idx = home_idx_t'(res_i.binv_trk);
-      snp_d.htag.epoch = epochs_i[res_i.binv_trk];
-      snp_d.addr = local_line(res_i.binv_addr, slice_id_i);
-      snp_valid_d = 1'b1;
-    end else if (direct_issue) begin
-      snp_d.op = direct_fwd ? res_i.fwd_op : SNP_INV;
-      snp_d.dest = direct_fwd ? res_fwd_mask : res_inv_mask;
-      snp_d.req_agent = res_i.agent;
-      snp_d.req_txn = res_i.txn;
-      snp_d.htag.idx = home_idx_t'(res_i.trk);
-      snp_d.htag.epoch = epochs_i[res_i.trk];
-      snp_d.addr = local_line(res_i.addr, slice_id_i);
-      snp_valid_d = 1'b1;
+      snp_d = queued_flit;
+      snp_valid_d = (queued_flit.dest != '0);
+    end else if (direct_gate) begin
+      snp_d = direct_flit;
+      snp_valid_d = direct_issue;
     end
   end
 
-  assign snp_send = snp_valid_d;
+  assign snp_send = (queued_issue && ((queued_grant & sendable) != '0)) || direct_issue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -276,7 +366,7 @@ module wf_snoop_unit
       snp_o <= '0;
       rr_last_q <= '0;
     end else begin
-      snp_valid_o <= snp_valid_d;
+      snp_valid_o <= snp_send;
       snp_o <= snp_d;
       if (queued_issue) begin
         rr_last_q <= queued_trk;
@@ -598,12 +688,14 @@ module wf_snoop_unit
       snp_timeout_o <= timeout_d;
       comp_ack_o <= comp_ack_d;
       qry_done_valid_o <= ctx_report;
-      if (ctx_report) begin
-        qry_done_trk_o <= ctx_trk_q[ctx_report_idx];
-        qry_holders_o <= ctx_holders_q[ctx_report_idx];
-        qry_owner_valid_o <= ctx_owner_valid_q[ctx_report_idx];
-        qry_owner_o <= ctx_owner_q[ctx_report_idx];
-        qry_owner_dirty_o <= ctx_dirty_q[ctx_report_idx];
+      for (int unsigned c = 0; c < NumCtx; c++) begin
+        if (ctx_report && (ctx_report_idx == CtxW'(c))) begin
+          qry_done_trk_o <= ctx_trk_q[c];
+          qry_holders_o <= ctx_holders_q[c];
+          qry_owner_valid_o <= ctx_owner_valid_q[c];
+          qry_owner_o <= ctx_owner_q[c];
+          qry_owner_dirty_o <= ctx_dirty_q[c];
+        end
       end
     end
   end
@@ -648,6 +740,7 @@ module wf_snoop_unit
   `WF_ASSERT_NEVER(QryNoContext_A, qry_start_valid_i && !ctx_alloc)
   `WF_ASSERT_NEVER(FwdInInvMask_A, res_load && res_i.fwd_valid && res_i.inv_mask[res_i.fwd_agent])
   `WF_ASSERT_NEVER(SendNoCredit_A, snp_send && !snp_credit)
+  `WF_ASSERT(SendIsValid_A, snp_send == snp_valid_d)
   `WF_ASSERT_NEVER(SendEmpty_A, snp_valid_o && (snp_o.dest == '0))
   `WF_ASSERT_NEVER(ClearNotPending_A, rsp_clear != (rsp_clear & pending_q))
   `WF_ASSERT_NEVER(LaneBothWays_A, |(lane_ok & lane_drop))
