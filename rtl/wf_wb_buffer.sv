@@ -148,8 +148,39 @@ module wf_wb_buffer
   assign poison_entry = map_entry_q[wb_poison_trk_i];
 
   // DAT-IN REGISTER
-  logic         din_valid_q;
-  dat_in_flit_t din_q;
+  // The tag check and the map look-up are done as the beat is registered, from the map as it
+  // will stand in the next cycle. The epoch cannot change in between, because a tracker holding
+  // a reservation is not allocated again.
+  logic                      din_valid_q;
+  dat_in_flit_t              din_q;
+  logic                      din_ok_q;
+  logic         [EntryW-1:0] din_entry_q;
+  home_idx_t                 in_idx;
+  trk_t                      in_trk;
+  logic                      in_map_valid;
+  logic         [EntryW-1:0] in_entry;
+  logic                      in_ok;
+  logic                      din_complete;
+  trk_t                      din_trk;
+
+  assign in_idx = dat_in_i.htag.idx;
+  assign in_trk = trk_t'(in_idx);
+
+  always_comb begin
+    in_map_valid = map_valid_q[in_trk];
+    in_entry     = map_entry_q[in_trk];
+    if ((din_complete && (din_trk == in_trk)) || (cancel && (wb_cancel_trk_i == in_trk)) ||
+        (poison_fill && (wb_poison_trk_i == in_trk))) begin
+      in_map_valid = 1'b0;
+    end
+    if (rsv_accept && (wb_rsv_trk_i == in_trk)) begin
+      in_map_valid = 1'b1;
+      in_entry     = rsv_entry;
+    end
+  end
+
+  assign in_ok = (in_idx < home_idx_t'(NumTrk)) && (epochs_i[in_trk] == dat_in_i.htag.epoch) &&
+      in_map_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,25 +192,22 @@ module wf_wb_buffer
 
   always_ff @(posedge clk_i) begin
     if (dat_in_valid_i) begin
-      din_q <= dat_in_i;
+      din_q       <= dat_in_i;
+      din_ok_q    <= in_ok;
+      din_entry_q <= in_entry;
     end
   end
 
   // DAT-IN CHECK
   home_idx_t              din_idx;
-  trk_t                   din_trk;
-  logic                   din_idx_ok;
   logic      [EntryW-1:0] din_entry;
   logic                   din_accept;
-  logic                   din_complete;
   logic                   din_dirty;
 
   assign din_idx = din_q.htag.idx;
   assign din_trk = trk_t'(din_idx);
-  assign din_idx_ok = (din_idx < home_idx_t'(NumTrk)) &&
-      (epochs_i[din_trk] == din_q.htag.epoch) && map_valid_q[din_trk];
-  assign din_entry = map_entry_q[din_trk];
-  assign din_accept = din_valid_q && din_idx_ok && !beats_q[din_entry][din_q.beat];
+  assign din_entry = din_entry_q;
+  assign din_accept = din_valid_q && din_ok_q && !beats_q[din_entry][din_q.beat];
   assign din_complete = din_accept && beats_q[din_entry][!din_q.beat];
   assign din_dirty = dirty_q[din_entry] || din_q.data_valid;
 
@@ -450,5 +478,9 @@ module wf_wb_buffer
   `WF_ASSERT_NEVER(WriteQueueFull_A, push_valid && !wq_ready)
   `WF_ASSERT_NEVER(RewriteQueueFull_A, rq_push && !rq_ready)
   `WF_ASSERT_KNOWN(DatInValidKnown_A, dat_in_valid_i)
+  `WF_ASSERT(
+      DatInCheckCurrent_A,
+      din_valid_q |-> din_ok_q == ((din_idx < home_idx_t'(NumTrk)) && (epochs_i[din_trk] == din_q.htag.epoch) && map_valid_q[din_trk]))
+  `WF_ASSERT(DatInEntryCurrent_A, din_valid_q && din_ok_q |-> din_entry_q == map_entry_q[din_trk])
 
 endmodule
