@@ -187,6 +187,7 @@ module wf_apb_regs
   err_evt_t                      capture_evt;  // class is implied by the address
   // verilator lint_on UNUSEDSIGNAL
   logic      [     ApbDataW-1:0] capture_view;
+  logic      [     ApbDataW-1:0] count_view;
 
   always_comb begin
     hw_cfg_view = '0;
@@ -225,7 +226,18 @@ module wf_apb_regs
 
     failed_view = MaxAgents'(failed_i);
 
-    capture_evt = capture_i[capture_class];
+    // Only the implemented classes are selected, so no read passes the end of the array
+    capture_evt = '0;
+    count_view = '0;
+    for (int unsigned c = 0; c < NumErrClasses; c++) begin
+      if (capture_class == ClassW'(c)) begin
+        capture_evt = capture_i[c];
+      end
+      if (count_class == ClassW'(c)) begin
+        count_view = count_i[c];
+      end
+    end
+
     capture_view = '0;
     case (capture_field)
       2'd0: begin
@@ -253,7 +265,7 @@ module wf_apb_regs
     mapped    = 1'b1;
     writable  = 1'b0;
     if (count_region) begin
-      read_data = count_i[count_class];
+      read_data = count_view;
     end else if (capture_region) begin
       read_data = capture_view;
     end else begin

@@ -42,14 +42,41 @@ module wf_err_log
 
   logic        [NumErrClasses-1:0]             class_hit;
 
+  // DELAYED CLEARS
+  // The clears come straight from the APB address decode, so they are registered and applied a
+  // cycle late to keep that decode off the counter adders. Until then the outputs show the value
+  // the clear left, built from the events of the clear cycle, so software sees no difference.
+  logic        [NumErrClasses-1:0]             status_clear_q;
+  logic        [NumErrClasses-1:0]             overflow_clear_q;
+  logic        [NumErrClasses-1:0]             count_clear_q;
+  logic        [NumErrClasses-1:0]             status_now;
+  logic        [NumErrClasses-1:0]             overflow_now;
+  logic        [NumErrClasses-1:0][CountW-1:0] count_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      status_clear_q   <= '0;
+      overflow_clear_q <= '0;
+      count_clear_q    <= '0;
+    end else begin
+      status_clear_q   <= status_clear_i;
+      overflow_clear_q <= overflow_clear_i;
+      count_clear_q    <= count_clear_i;
+    end
+  end
+
   // PER CLASS
   for (genvar c = 0; c < NumErrClasses; c++) begin : g_class
     logic     [NumSources-1:0] hit;
     logic     [   SourceW-1:0] hits;
     logic                      any_hit;
     logic                      many_hits;
+    logic                      overflow_evt;
     err_evt_t                  first_evt;
     logic     [      CountW:0] count_sum;
+    logic     [   SourceW-1:0] hits_q;  // events of the last cycle
+    logic                      any_hit_q;
+    logic                      overflow_evt_q;
 
     always_comb begin
       for (int unsigned s = 0; s < NumSources; s++) begin
@@ -61,6 +88,7 @@ module wf_err_log
     assign any_hit      = |hit;
     assign class_hit[c] = any_hit;
     assign many_hits    = hits > SourceW'(1'b1);
+    assign overflow_evt = (any_hit && status_now[c]) || many_hits;
 
     // Lowest source index wins the capture
     always_comb begin
@@ -72,30 +100,39 @@ module wf_err_log
       end
     end
 
-    // Clearing and counting in one cycle keeps the events of that cycle
-    assign count_sum = (count_clear_i[c] ? '0 : {1'b0, count_q[c]}) + (CountW + 1)'(hits);
+    // Value after a pending clear
+    assign status_now[c]   = status_clear_q[c] ? any_hit_q : status_q[c];
+    assign overflow_now[c] = overflow_clear_q[c] ? overflow_evt_q : overflow_q[c];
+    assign count_now[c]    = count_clear_q[c] ? CountW'(hits_q) : count_q[c];
+
+    assign count_sum       = {1'b0, count_now[c]} + (CountW + 1)'(hits);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        status_q[c]   <= 1'b0;
-        overflow_q[c] <= 1'b0;
-        capture_q[c]  <= '0;
-        count_q[c]    <= '0;
+        status_q[c]    <= 1'b0;
+        overflow_q[c]  <= 1'b0;
+        capture_q[c]   <= '0;
+        count_q[c]     <= '0;
+        hits_q         <= '0;
+        any_hit_q      <= 1'b0;
+        overflow_evt_q <= 1'b0;
       end else begin
-        status_q[c] <= (status_q[c] && !status_clear_i[c]) || any_hit;
-        overflow_q[c] <= (overflow_q[c] && !overflow_clear_i[c])
-            || (any_hit && status_q[c]) || many_hits;
-        if (any_hit && !status_q[c]) begin
+        status_q[c]   <= status_now[c] || any_hit;
+        overflow_q[c] <= overflow_now[c] || overflow_evt;
+        if (any_hit && !status_now[c]) begin
           capture_q[c] <= first_evt;
         end
-        count_q[c] <= count_sum[CountW] ? '1 : count_sum[CountW-1:0];
+        count_q[c]     <= count_sum[CountW] ? '1 : count_sum[CountW-1:0];
+        hits_q         <= hits;
+        any_hit_q      <= any_hit;
+        overflow_evt_q <= overflow_evt;
       end
     end
 
     // Generate-local signals are kept out of the properties, which Verilator binds to the wrong
     // generate instance.
-    `WF_ASSERT(StatusOnEvent_A, class_hit[c] |=> status_q[c])
-    `WF_ASSERT(CountMonotonic_A, !count_clear_i[c] |=> count_q[c] >= $past(count_q[c]))
+    `WF_ASSERT(StatusOnEvent_A, class_hit[c] |=> status_now[c])
+    `WF_ASSERT(CountMonotonic_A, !count_clear_i[c] |=> count_now[c] >= $past(count_now[c]))
   end
 
   // FAILED AGENTS
@@ -120,10 +157,10 @@ module wf_err_log
     end
   end
 
-  assign status_o      = status_q;
-  assign overflow_o    = overflow_q;
+  assign status_o      = status_now;
+  assign overflow_o    = overflow_now;
   assign capture_o     = capture_q;
-  assign count_o       = count_q;
+  assign count_o       = count_now;
   assign failed_mask_o = failed_q;
 
   // ASSERTIONS
