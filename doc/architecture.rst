@@ -96,11 +96,13 @@ Snoop-filter pipeline (``wf_sf_pipeline``)
       * - E
         - pick the op, check the bank is not being written, read the three RAMs of the set
       * - D
-        - SECDED decode of every way, tag compare, held-way query to the hazard CAM
+        - SECDED syndrome of every way, raw tag compare of ways with a zero syndrome, held-way
+          query to the hazard CAM
       * - C
-        - same-set bypass, protocol table, victim choice, commit; result registered
+        - correction and compare of ways with a non-zero syndrome, same-set bypass, protocol
+          table, victim choice, sharer update, commit; result registered
       * - W
-        - sharer update, re-encode, ECC encode and whole-row write
+        - ECC encode and whole-row write
 
    An op is not issued to a bank in a cycle when an older op writes it. Ops that read a set
    before an older op to the same set has written it take that op's row from the W stage, or
@@ -220,5 +222,5 @@ cycles and send COMP_ACK in 1, and an 80-cycle memory.
        QUERY broadcast and one replay
    * - Clock
      - 425 MHz, ASAP7 slow corner
-     - one CAM, or one SECDED decode plus compare, per stage; re-encode and RAM write after
+     - one CAM, or one SECDED syndrome plus compare, per stage; encode and RAM write after
        commit; no 64-way arbiter on the issue path

@@ -24,7 +24,12 @@ While ``rst_ni`` is low, and during the initialization sweep after it, the slice
 * returns no REQ or DAT-in credits and holds no SNP or DAT-out credits,
 * keeps ``m_axi_rready_o`` and ``m_axi_bready_o`` low,
 * ignores RSP in, DAT in and REQ (the fabric holds no credits, so it sends none),
-* answers APB accesses normally once out of reset (registers are usable during the sweep).
+* holds ``apb_pready_o`` low, so an APB access started in reset waits until the logic is out of
+  reset; registers are usable during the sweep.
+
+The reset reaches every register asynchronously, so in silicon the outputs fall as soon as
+``rst_ni`` falls. A two-state simulator that starts the synchronizer at 0 sees no falling edge and
+shows the outputs low only from the first rising clock edge.
 
 The sweep writes every row of every filter bank invalid with good ECC. It takes 512 cycles in the
 large build and 256 in the small one, and starts when the synchronized reset is released. When it
@@ -205,7 +210,7 @@ Credits and flow control
      - 8
    * - SNP
      - credits returned by the fabric, one per flit (one flit may have many destinations)
-     - fabric's choice, at most 63
+     - fabric's choice, at most 255
    * - RSP in
      - none, two lanes, always sunk
      - 
@@ -217,9 +222,10 @@ Credits and flow control
      - 8
    * - DAT out
      - credits returned by the fabric, one per beat
-     - fabric's choice, at most 63
+     - fabric's choice, at most 255
 
-A credit is returned when the entry that it covers is freed. The home never sends an SNP flit or a
+A credit is returned when the entry that it covers is freed. DAT-in credits are returned for
+every beat received, including a beat that is dropped because its htag is unknown or stale. The home never sends an SNP flit or a
 DAT-out beat without holding a credit, and the fabric never sends a REQ flit or DAT-in beat
 without one. To reach the throughput target the fabric should grant at least 12 DAT-out credits,
 which covers a 12-cycle round trip at 0.9 beats per cycle.
@@ -257,7 +263,7 @@ that line outstanding:
      - NODATA
    * - INV
      - not sent
-     - not sent
+     - to I, ACK (UPG from an exact sharer)
      - not sent
      - to I, ACK
      - ACK
@@ -273,6 +279,10 @@ that line outstanding:
      - QRY_E
      - QRY_S
      - QRY_I
+
+An INV reaches an O owner only when an exact sharer upgrades. The sharer holds the same data and
+becomes M, so the owner drops its copy without writing it back. BINV and QUERY flits carry zero in
+``req_agent`` and ``req_txn``.
 
 Forwarded data goes straight to the requester named in the snoop, with grant S for FWD_S and M
 for FWD_X. An agent whose copy was taken by FWD_X, INV or BINV is in I and answers QUERY with QRY_I,
@@ -290,6 +300,8 @@ Completion at the requester:
   sets ``data_valid`` to 0 when the line is clean (E), and then memory is not written. No COMP_ACK.
 * WB_STALE: the agent's copy was taken while its PUTX waited; it is already in I and sends nothing.
 * WB_ERR: the request was misrouted; the agent keeps its line.
+
+WB_GO, WB_STALE and WB_ERR carry grant I and name the tracker in their htag.
 
 An agent that receives an INV, FWD_X or BINV while its UPG is outstanding goes to I, answers, and
 later receives the UPG's completion as for a GETX (DAT or COMP with grant M).
@@ -404,9 +416,11 @@ Meeting points
    * - Requests that meet
      - Outcome
    * - Two requests to one line
-     - served one after the other in arrival order at the home; the second sees the filter entry
-       written by the first and is served only after the first's COMP_ACK (or, for PUTX, after
-       its data is in the writeback buffer)
+     - served one after the other; the second sees the filter entry written by the first and is
+       served only after the first's COMP_ACK (or, for PUTX, after its data is in the writeback
+       buffer). Requests of one class are served in arrival order. A PUTX may pass an earlier
+       read of another agent to the same line when the READ class is stalled, so the order
+       between the classes is free
    * - Two GETX to a Modified line
      - the first is forwarded from the owner; the second is then forwarded from the first
        requester
@@ -449,6 +463,8 @@ The address is the full PA of the line with bits [5:0] zero.
 * WUSER (1 bit per beat) marks poisoned write data. Poison received on DAT in is written with
   WUSER set.
 * A BRESP other than OKAY is logged, and the line is written once more with WUSER poison. A later write of the same line is not issued until that rewrite's B response.
+* RID and BID must name an issued read or be 0 for writes, and read data of different IDs may
+  interleave.
 * ``m_axi_rready_o`` and ``m_axi_bready_o`` are high whenever the slice is out of reset and
   initialized.
 
@@ -481,8 +497,18 @@ writes the line poisoned, because the failed agent may have held it dirty. The C
 closes a completion is bounded in the same way: an agent that does not acknowledge is declared
 failed and its completion-wait entries are released.
 
-Dropped responses. A response whose htag names an index that is not waiting for it, whose epoch
-is stale, or whose agent is not pending or has failed, is dropped and logged.
+Dropped responses. A response is accepted only from an agent that a snoop of that tracker has
+been sent to and that has not answered yet, with the current epoch and an opcode that fits the
+snoop: FWDED or NODATA from a forward target, ACK for INV, ACK or BINV_DATA for BINV, QRY_* for
+QUERY. Any other response, a response from a failed agent, and a second copy of one response in
+the same cycle are dropped and logged. A COMP_ACK is accepted for any home index whose epoch
+matches.
+
+Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
+answer is outstanding, so an agent that has not answered within the bound is declared failed. The
+waits for writeback data after WB_GO or BINV_DATA and for COMP_ACK count in quarters of the bound
+and expire between one and 1.25 times the bound. A bound of 0 disables every timeout. A snoop
+whose destinations have all failed before it leaves is not sent.
 
 Filter errors. A single-bit error is corrected, written back corrected and counted. An
 uncorrectable error in the state word of a way makes that way UNKNOWN with its tag kept. In one
