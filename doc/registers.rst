@@ -12,16 +12,19 @@ Bus behaviour
 
 - The address is a 12-bit byte address. PADDR[1:0] is ignored, so every register is one aligned
   32-bit word.
-- PREADY is always high, so every transfer takes exactly a setup and an access cycle. Read data is
-  taken in the setup phase and presented from a register in the access phase.
-- PSLVERR is asserted in the access phase for an unmapped offset and for a write to a read-only
-  register. Such a write changes nothing. A read of a write-only register returns 0 without an
-  error.
+- PREADY is low in reset and rises one cycle after the internal reset is released (three rising
+  edges of ``clk_i`` after ``rst_ni`` rises), so an access started earlier waits in its access
+  phase. From then on PREADY stays high and every transfer takes exactly a setup and an access
+  cycle. Read data is registered in the cycle before the access completes and presented from that
+  register.
+- PSLVERR is asserted in the last cycle of the access phase, with PREADY high, for an unmapped
+  offset and for a write to a read-only register. Such a write changes nothing. A read of a
+  write-only register returns 0 without an error.
 - PSTRB is honoured on every writable field. A byte lane whose strobe is low is left unchanged,
   and a W1C or WO bit in that lane has no effect.
 - PPROT is ignored.
-- The registers are usable from the first cycle after reset, before the filter initialization
-  sweep ends. No filter access (scrub or debug read) and no injection starts until the sweep is
+- The registers are usable as soon as PREADY is high, before the filter initialization sweep
+  ends. No filter access (scrub or debug read) and no injection starts until the sweep is
   done.
 
 Fields are sized for the large build. In the small build the bits above its own widths (set 10
@@ -204,12 +207,13 @@ Field            Bits    Access Reset   Meaning
 CTRL.WORD        1:0     RW     0       0 tag word, 1 state word, 2 parity word; writing 3
                                         leaves the field unchanged
 CTRL.DOUBLE      2       RW     0       flip two bits (uncorrectable) instead of one
-CTRL.REPEAT      3       RW     0       0 inject once, 1 inject again PERIOD cycles after each
-                                        injection
+CTRL.REPEAT      3       RW     0       0 inject once, 1 inject again after every PERIOD
+                                        filter row writes
 CTRL.ARM         4       RW     0       enable injection; cleared by hardware after a single
                                         injection
 CTRL.ACTIVE      5       RO     0       an injection request is pending at the filter
-CTRL.PERIOD      31:16   RW     0       spacing N of repeated injections in cycles
+CTRL.PERIOD      31:16   RW     0       spacing N of repeated injections in filter row writes,
+                                        0 and 1 select every write
 COUNT.COUNT      31:0    RO     0       injections applied, saturating
 ================ ======= ====== ======= ======================================================
 
@@ -280,13 +284,14 @@ same cycle as the clear keeps the bit set.
 Scrubber
 --------
 
-With a non-zero SCRUB_INTERVAL the scrubber issues one scrub op every SCRUB_INTERVAL cycles,
-walking the sets in order from SCRUB_STATUS.NEXT_SET and wrapping after the last set, when
-SCRUB_PASSES counts one pass. The first op is issued as soon as a non-zero interval is written, and
-the next ones follow at the interval. The scrub op reads the set, corrects single-bit errors in place and reports them. If an
-op is still waiting for the pipeline when the next one is due, the two are merged into one, so a
-short interval under load lowers the rate but never queues ops. Writing 0 stops the scrubber after
-the op already offered to the pipeline. NEXT_SET is kept, so a later start continues the walk.
+With a non-zero SCRUB_INTERVAL the scrubber issues one scrub op every SCRUB_INTERVAL cycles, walking
+the sets in order from SCRUB_STATUS.NEXT_SET and wrapping after the last set, when SCRUB_PASSES
+counts one pass. The first op is issued as soon as a non-zero interval is written, and the next ones
+follow at the interval. The scrub op reads the set, corrects single-bit errors in place and reports
+them. If an op is still waiting for the pipeline when the next one is due, the two are merged into
+one, so a short interval under load lowers the rate but never queues ops. Writing 0 stops the
+scrubber after the op already offered to the pipeline. NEXT_SET is kept, so a later start continues
+the walk.
 
 Debug window
 ------------
@@ -305,7 +310,15 @@ Error injection
 Software writes WORD, DOUBLE, REPEAT and PERIOD, then sets ARM. The unit asks the filter pipeline to
 flip one bit (DOUBLE clear) or two bits (DOUBLE set) of the selected ECC word in its next row write,
 and INJ_COUNT counts each injection that the pipeline reports applied. With REPEAT clear, ARM is
-cleared by hardware after the injection. With REPEAT set, a new request is raised PERIOD cycles
-after each injection until software clears ARM. Clearing ARM withdraws a request that has not been
-applied yet. WORD and DOUBLE are taken when a request is raised, so they can be changed at any
-time. Injection waits for the end of the initialization sweep.
+cleared by hardware after the injection. With REPEAT set, the unit counts the filter row writes
+from the injected one on, and once PERIOD writes are counted it raises a new request, which goes
+into the next row write. The injections therefore fall on every PERIOD-th write until software
+clears ARM. Clearing ARM withdraws a request that has not been applied yet. WORD and DOUBLE are
+taken when a request is raised, so they can be changed at any time. Injection waits for the end of
+the initialization sweep.
+
+Every row write of a request or a rebuild is counted, and so is the write of a scrub or debug op
+that corrects an error. The writes of the initialization sweep are not counted. A new request
+reaches the pipeline three cycles after the injected write at the earliest. When writes come in
+consecutive cycles, a PERIOD below 3 therefore injects into every third write, and the writes in
+between are counted but left intact.

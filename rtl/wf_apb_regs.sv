@@ -143,12 +143,13 @@ module wf_apb_regs
   assign capture_class = ClassW'(offset[7:4]);
   assign capture_field = offset[3:2];
 
+  logic                ready_q;
   logic                access;
   logic                write;
   logic [ApbDataW-1:0] write_mask;
   logic [ApbDataW-1:0] write_bits;
 
-  assign access = psel_i && penable_i;
+  assign access = psel_i && penable_i && ready_q;
   assign write  = access && pwrite_i;
 
   always_comb begin
@@ -324,16 +325,26 @@ module wf_apb_regs
   end
 
   // RESPONSE
-  // Read data and the error flag are registered in the setup phase, so the access phase
-  // presents flops and PREADY can stay high.
+  // PREADY rises one cycle after the reset is released. A setup phase seen during reset would
+  // have registered reset data, so its access phase waits and samples the live registers.
   logic [ApbDataW-1:0] prdata_q;
   logic                pslverr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  // Read data and the error flag are registered in the cycle before the access completes, so
+  // the access phase presents flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       prdata_q  <= '0;
       pslverr_q <= 1'b0;
-    end else if (psel_i && !penable_i) begin
+    end else if (psel_i && !(penable_i && ready_q)) begin
       prdata_q  <= pwrite_i ? '0 : read_data;
       pslverr_q <= !mapped || (pwrite_i && !writable);
     end else if (access) begin
@@ -343,7 +354,7 @@ module wf_apb_regs
   end
 
   assign prdata_o  = prdata_q;
-  assign pready_o  = 1'b1;
+  assign pready_o  = ready_q;
   assign pslverr_o = pslverr_q;
 
   // WRITES
@@ -454,10 +465,12 @@ module wf_apb_regs
 
   // ASSERTIONS
   `WF_ASSERT(ApbEnableNeedsSel_A, penable_i |-> psel_i)
-  `WF_ASSERT(ApbSetupThenAccess_A, psel_i && !penable_i |=> access)
-  `WF_ASSERT(ApbAccessAfterSetup_A, access |-> $past(psel_i && !penable_i))
+  `WF_ASSERT(ApbSetupThenAccess_A, psel_i && !penable_i |=> psel_i && penable_i)
+  `WF_ASSERT(ApbWaitHeld_A, psel_i && penable_i && !pready_o |=> psel_i && penable_i)
+  `WF_ASSERT(ApbAccessAfterSetup_A, penable_i |-> $past(psel_i && !(penable_i && pready_o)))
   `WF_ASSERT(ApbAccessOneCycle_A, access |=> !penable_i)
-  `WF_ASSERT(ApbStableInAccess_A, access |-> $stable({paddr_i, pwrite_i, pwdata_i, pstrb_i}))
+  `WF_ASSERT(ApbStableInAccess_A, penable_i |-> $stable({paddr_i, pwrite_i, pwdata_i, pstrb_i}))
+  `WF_ASSERT(ApbReadyStays_A, pready_o |=> pready_o)
   `WF_ASSERT_KNOWN(ApbSelKnown_A, psel_i)
   `WF_ASSERT_KNOWN(ApbControlKnown_A, psel_i ? {penable_i, pwrite_i, paddr_i} : '0)
   `WF_ASSERT(ApbErrorOnlyInAccess_A, pslverr_o |-> access)

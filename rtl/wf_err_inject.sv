@@ -15,7 +15,7 @@ module wf_err_inject
   input logic arm_i,
   input ecc_word_e word_i,
   input logic double_i,
-  input logic repeat_i,  // inject again period_i cycles after each injection
+  input logic repeat_i,  // inject again after every period_i filter writes
   input logic [PeriodW-1:0] period_i,
   input logic count_clear_i,
   output logic disarm_o,  // single injection applied, clear the arm bit
@@ -25,6 +25,7 @@ module wf_err_inject
   output ecc_word_e inj_word_o,
   output logic      inj_double_o,
   input  logic      inj_done_i,
+  input  logic      sf_write_i,
 
   output logic [CountW-1:0] count_o
 );
@@ -32,13 +33,19 @@ module wf_err_inject
   logic                    valid_q;
   ecc_word_e               word_q;
   logic                    double_q;
-  logic      [PeriodW-1:0] wait_q;
+  logic                    spacing_q;  // counting writes before the next request
+  logic      [PeriodW-1:0] written_q;
+  logic      [  PeriodW:0] written;
+  logic                    spaced;
   logic      [ CountW-1:0] count_q;
   logic                    applied;
   logic                    launch;
 
+  // The write of this cycle counts, because a request raised now can only take a later one
+  assign written = {1'b0, written_q} + (PeriodW + 1)'(sf_write_i);
+  assign spaced  = !spacing_q || (written >= {1'b0, period_i});
   assign applied = valid_q && inj_done_i;
-  assign launch  = arm_i && init_done_i && !valid_q && (wait_q == '0);
+  assign launch  = arm_i && init_done_i && !valid_q && spaced;
 
   // REQUEST
   // Clearing the arm bit withdraws a request that has not been applied yet.
@@ -61,15 +68,23 @@ module wf_err_inject
   end
 
   // REPEAT SPACING
+  // inj_done_i follows the injected write by one cycle, so that write is counted here as the
+  // first of the period together with a write in the current cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wait_q <= '0;
+      spacing_q <= 1'b0;
+      written_q <= '0;
     end else if (!arm_i) begin
-      wait_q <= '0;
+      spacing_q <= 1'b0;
+      written_q <= '0;
     end else if (applied) begin
-      wait_q <= period_i;
-    end else if (wait_q != '0) begin
-      wait_q <= wait_q - PeriodW'(1'b1);
+      spacing_q <= repeat_i;
+      written_q <= PeriodW'(1'b1) + PeriodW'(sf_write_i);
+    end else if (launch) begin
+      spacing_q <= 1'b0;
+      written_q <= '0;
+    end else if (spacing_q && sf_write_i && (written_q != '1)) begin
+      written_q <= written_q + PeriodW'(1'b1);
     end
   end
 
@@ -94,6 +109,9 @@ module wf_err_inject
   `WF_ASSERT(InjHeld_A, inj_valid_o && $past(inj_valid_o) |-> $stable({inj_word_o, inj_double_o}))
   `WF_ASSERT(InjWordLegal_A, inj_valid_o |-> inj_word_o != ecc_word_e'(2'd3))
   `WF_ASSERT(InjNotBeforeInit_A, inj_valid_o |-> init_done_i)
+  `WF_ASSERT(InjDoneAfterWrite_A, inj_done_i |-> $past(sf_write_i))
+  `WF_ASSERT_NEVER(RequestWhileSpacing_A, valid_q && spacing_q)
   `WF_ASSERT_KNOWN(InjDoneKnown_A, inj_done_i)
+  `WF_ASSERT_KNOWN(WriteKnown_A, sf_write_i)
 
 endmodule

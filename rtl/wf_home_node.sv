@@ -122,6 +122,7 @@ module wf_home_node
   ecc_word_e                             inj_word;
   logic                                  inj_double;
   logic                                  inj_done;
+  logic                                  sf_write;
 
   // INGRESS AND TRACKER SIGNALS
   trk_mask_t                             gen_free;
@@ -341,6 +342,7 @@ module wf_home_node
     .inj_word_i     (inj_word),
     .inj_double_i   (inj_double),
     .inj_done_o     (inj_done),
+    .sf_write_o     (sf_write),
     .err_valid_o    (pipe_err_valid),
     .err_o          (pipe_err)
   );
@@ -477,6 +479,7 @@ module wf_home_node
     .inj_word_o             (inj_word),
     .inj_double_o           (inj_double),
     .inj_done_i             (inj_done),
+    .sf_write_i             (sf_write),
     .snoop_timeout_cycles_o (snoop_timeout_cycles),
     .failed_mask_o          (failed_mask),
     .agent_fail_valid_i     (agent_fail_valid),

@@ -37,6 +37,7 @@ module wf_ras
   output ecc_word_e inj_word_o,
   output logic      inj_double_o,
   input  logic      inj_done_i,
+  input  logic      sf_write_i,
 
   // CONFIGURATION AND FAILED AGENTS
   output logic        [15:0] snoop_timeout_cycles_o,
@@ -152,6 +153,7 @@ module wf_ras
     .inj_word_o   (inj_word_o),
     .inj_double_o (inj_double_o),
     .inj_done_i   (inj_done_i),
+    .sf_write_i   (sf_write_i),
     .count_o      (inj_count)
   );
 

@@ -36,6 +36,7 @@ module wf_sf_pipeline
     input  ecc_word_e       inj_word_i,
     input  logic            inj_double_i,
     output logic            inj_done_o,
+    output logic            sf_write_o,
     output logic            err_valid_o,
     output err_evt_t        err_o
 );
@@ -552,6 +553,7 @@ module wf_sf_pipeline
   end
 
   assign inj_done_o = inj_done_q;
+  assign sf_write_o = w_valid_q && init_done_q;
 
   // The sweep writes the code of the all-invalid row, selected after the encoders so that the
   // write data path starts at the W registers.

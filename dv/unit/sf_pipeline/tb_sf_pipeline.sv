@@ -77,6 +77,7 @@ module tb_sf_pipeline;
       .inj_word_i    (inj_word),
       .inj_double_i  (inj_double),
       .inj_done_o    (inj_done),
+      .sf_write_o    (),
       .err_valid_o   (err_valid),
       .err_o         (err)
   );
