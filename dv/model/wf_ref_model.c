@@ -69,6 +69,7 @@ enum {
   ROW_ERR_READ,
   ROW_ERR_PUTX,
   ROW_BINV,
+  ROW_VICTIM_RACE,
   NUM_ROWS
 };
 
@@ -77,7 +78,7 @@ static const char *row_names[NUM_ROWS] = {
     "getx_miss", "getx_s",      "getx_em_r",   "getx_o_r",    "getx_em_x",    "getx_o_x",
     "upg_miss",  "upg_s_exact", "upg_s_not",   "upg_em_r",    "upg_o_r",      "upg_o_sharer",
     "upg_em_x",  "upg_o_x",     "putx_miss",   "putx_s",      "putx_em_r",    "putx_o_r",
-    "putx_em_x", "putx_o_x",    "err_read",    "err_putx",    "binv"};
+    "putx_em_x", "putx_o_x",    "err_read",    "err_putx",    "binv",        "victim_race"};
 
 static const char *op_names[8] = {"GETS", "GETX", "UPG", "PUTX", "RSV4", "RSV5", "RSV6", "RSV7"};
 static const char *st_names[5] = {"I", "S", "E", "O", "M"};
@@ -87,6 +88,7 @@ static const char *rspo_names[6] = {"COMP", "COMP_UPG", "WB_GO", "WB_STALE", "WB
 
 typedef struct req_s req_t;
 typedef struct binv_s binv_t;
+typedef struct query_s query_t;
 
 typedef struct line_s {
   uint64_t addr;
@@ -106,6 +108,9 @@ typedef struct line_s {
   uint64_t tok[MAX_AGENTS];
   /* predicted filter entry */
   int dir_valid, dir_state, dir_owner, dir_coarse;
+  int dir_unknown; /* state word damaged, holders to be rebuilt by QUERY */
+  int dir_lost;    /* tag lost with its way, covered by broadcast */
+  int query_done;  /* a QUERY rebuilt the entry for the next lookup */
   uint64_t dir_exact;
   uint32_t dir_groups;
   /* serialization */
@@ -114,6 +119,7 @@ typedef struct line_s {
   long last_release;
   binv_t *binv;
   long binv_done;
+  long binv_started;
 } line_t;
 
 struct req_s {
@@ -128,6 +134,8 @@ struct req_s {
   uint64_t inv_seen, snooped, responded;
   long last_resp;
   int snp_htag, cpl_htag, beats, dat_poison, dat_grant;
+  int dead;          /* the requester has failed, no COMP_ACK follows */
+  int expect_poison; /* the owner failed, memory data must come poisoned */
   uint64_t dat_token;
   req_t *next;
   req_t *line_next;
@@ -140,10 +148,17 @@ struct binv_s {
   long start, last_event;
 };
 
+struct query_s {
+  line_t *ln;
+  uint64_t mask, responded, holders;
+  int owner, owner_dirty, htag;
+};
+
 typedef struct {
-  int kind; /* 0 none, 1 request, 2 back-invalidation */
+  int kind; /* 0 none, 1 request, 2 back-invalidation, 3 query */
   req_t *req;
   binv_t *binv;
+  query_t *qry;
 } hmap_t;
 
 /* MODEL STATE */
@@ -160,7 +175,11 @@ static req_t *cpl_map[MAX_HTAG];
 static int dat_in_seen[MAX_HTAG];
 static uint64_t dat_in_token[MAX_HTAG];
 static int dat_in_poison[MAX_HTAG], dat_in_valid[MAX_HTAG], dat_in_src[MAX_HTAG];
-static long open_requests = 0, open_binvs = 0;
+static long open_requests = 0, open_binvs = 0, open_queries = 0;
+static uint64_t dead_mask = 0;
+static int recovery_any = 0;    /* filter errors land where the testbench cannot tell */
+static int damage_injected = 0; /* an uncorrectable error may be found by a debug read */
+static int *lost_ways = NULL;   /* LOST ways per set */
 
 static void fail(long cycle, uint64_t line, const char *fmt, ...) {
   va_list ap;
@@ -204,6 +223,21 @@ static uint64_t all_agents(void) {
   return num_agents >= 64 ? ~0ULL : (1ULL << num_agents) - 1;
 }
 
+static int set_bits(void) {
+  int b = 0;
+  while ((1 << b) < sf_sets) b++;
+  return b;
+}
+
+static int line_set(uint64_t line) { return (int)((line >> 5) & (uint64_t)(sf_sets - 1)); }
+
+static uint64_t line_tag(uint64_t line) {
+  int tag_bits = 37 - set_bits();
+  return (line >> (5 + set_bits())) & ((1ULL << tag_bits) - 1);
+}
+
+static uint64_t live(uint64_t mask) { return mask & ~dead_mask; }
+
 /* LINE TABLE */
 static size_t hash_line(uint64_t a) { return (size_t)((a * 0x9E3779B97F4A7C15ULL) >> 20); }
 
@@ -243,6 +277,7 @@ static line_t *find_line(uint64_t a, int create) {
   l->nhist = 1;
   l->last_release = -1;
   l->binv_done = -1;
+  l->binv_started = -1;
   l->next = table[h];
   table[h] = l;
   table_used++;
@@ -491,6 +526,14 @@ static void start(req_t *q, long cycle) {
            op_names[q->op], q->agent);
     else if (l->binv_done >= cycle)
       fail(cycle, l->addr, "%s from agent %d started in the cycle its back-invalidation ended", op_names[q->op], q->agent);
+    if (l->dir_unknown && !recovery_any)
+      fail(cycle, l->addr, "%s from agent %d served from an UNKNOWN entry without a QUERY", op_names[q->op], q->agent);
+    else if ((l->dir_lost || (lost_ways && lost_ways[line_set(l->addr)] && !l->dir_valid)) && !l->query_done &&
+             !recovery_any)
+      fail(cycle, l->addr, "%s from agent %d missed in a set with a LOST way without a QUERY", op_names[q->op],
+           q->agent);
+    l->query_done = 0;
+    if (l->binv_done >= 0 && l->binv_done >= l->binv_started && q->arrive <= l->binv_started) row_count[ROW_VICTIM_RACE]++;
     /* Each class keeps arrival order; a PUTX may pass reads stalled in the other class. */
     for (req_t *w = l->waiting; w && w != q; w = w->line_next)
       if ((w->op == OP_PUTX) == (q->op == OP_PUTX)) {
@@ -515,6 +558,8 @@ WF_DPI void ref_init(int agents, int large, int slice, int sets, int ways, int v
   sf_sets = sets;
   sf_ways = ways;
   verbose = verb;
+  free(lost_ways);
+  lost_ways = (int *)calloc((size_t)sets, sizeof(int));
 }
 
 WF_DPI void ref_reset(void) {
@@ -541,12 +586,16 @@ WF_DPI void ref_reset(void) {
     }
   for (int h = 0; h < MAX_HTAG; h++) {
     if (snp_map[h].kind == 2) free(snp_map[h].binv);
+    if (snp_map[h].kind == 3) free(snp_map[h].qry);
     snp_map[h].kind = 0;
     cpl_map[h] = NULL;
     dat_in_seen[h] = 0;
   }
   open_requests = 0;
   open_binvs = 0;
+  open_queries = 0;
+  dead_mask = 0;
+  if (lost_ways) memset(lost_ways, 0, sizeof(int) * (size_t)sf_sets);
 }
 
 WF_DPI int ref_errors(void) { return (int)errors; }
@@ -565,7 +614,7 @@ WF_DPI void ref_print_rows(void) {
   printf("\n");
 }
 
-WF_DPI int ref_open(void) { return (int)(open_requests + open_binvs); }
+WF_DPI int ref_open(void) { return (int)(open_requests + open_binvs + open_queries); }
 
 /* DPI: AGENT SIDE */
 WF_DPI void ref_state(long long cycle, int agent, long long line, int state) {
@@ -696,13 +745,53 @@ WF_DPI void ref_port_req(long long cycle, int agent, int op, long long line, int
 }
 
 static void binv_check_done(binv_t *b, long cycle) {
-  if (b->responded != b->mask || b->data_beats < b->data_beats_expected) return;
+  if ((live(b->mask) & ~b->responded) || b->data_beats < b->data_beats_expected) return;
   b->ln->binv = NULL;
   b->ln->binv_done = cycle;
   if (snp_map[b->htag].binv == b) snp_map[b->htag].kind = 0;
   open_binvs--;
   note("c%ld binv done line 0x%llx", cycle, (unsigned long long)b->ln->addr);
   free(b);
+}
+
+/* Rebuild the entry from the answers as the home does: an owner gives EM, or O with other
+   holders; no owner gives S. In the large build more than two sharers go coarse. */
+static void query_finish(query_t *y, long cycle) {
+  line_t *l = y->ln;
+  uint64_t holders = y->holders;
+  if (snp_map[y->htag].qry == y) snp_map[y->htag].kind = 0;
+  open_queries--;
+  if (live(y->mask) & ~y->responded) l->poison_allowed = 1;
+  if (dead_mask && y->owner < 0) l->poison_allowed = 1;
+  dir_clear_sharers(l);
+  if (!holders) {
+    l->dir_valid = 0;
+  } else {
+    if (l->dir_lost || !l->dir_valid) {
+      if (lost_ways[line_set(l->addr)] > 0) lost_ways[line_set(l->addr)]--;
+    }
+    l->dir_valid = 1;
+    uint64_t sharers = y->owner >= 0 ? holders & ~bit(y->owner) : holders;
+    if (y->owner >= 0) {
+      l->dir_state = sharers ? DIR_O : DIR_EM;
+      l->dir_owner = y->owner;
+    } else {
+      l->dir_state = DIR_S;
+    }
+    if (large_build && popcount64(sharers) > 2) {
+      l->dir_coarse = 1;
+      for (int a = 0; a < 64; a++)
+        if ((sharers >> a) & 1) l->dir_groups |= 1u << (a / 4);
+    } else {
+      l->dir_exact = sharers;
+    }
+  }
+  l->dir_unknown = 0;
+  l->dir_lost = 0;
+  l->query_done = 1;
+  note("c%ld query done line 0x%llx holders 0x%llx owner %d", cycle, (unsigned long long)l->addr,
+       (unsigned long long)holders, y->owner);
+  free(y);
 }
 
 WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent, int req_txn, int htag, long long line) {
@@ -714,9 +803,11 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
     row_count[ROW_BINV]++;
     if (!l->dir_valid)
       fail(cycle, l->addr, "back-invalidation of a line with no filter entry");
+    else if (l->dir_unknown)
+      fail(cycle, l->addr, "back-invalidation of an UNKNOWN entry");
     else {
       uint64_t exp = dir_expand(l) | ((l->dir_state != DIR_S) ? bit(l->dir_owner) : 0);
-      if (exp != d)
+      if (live(exp) != live(d))
         fail(cycle, l->addr, "back-invalidation mask 0x%llx, entry holders 0x%llx", (unsigned long long)d,
              (unsigned long long)exp);
     }
@@ -729,6 +820,8 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
     }
     if (snp_map[htag].kind) fail(cycle, l->addr, "back-invalidation reuses busy home tag 0x%x", htag);
     l->dir_valid = 0;
+    l->dir_unknown = 0;
+    l->binv_started = cycle;
     dir_clear_sharers(l);
     binv_t *b = (binv_t *)calloc(1, sizeof(binv_t));
     b->ln = l;
@@ -745,7 +838,24 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
   }
   note("c%lld snp op %d dest 0x%llx req a%d txn %d htag 0x%x line 0x%llx", cycle, op, dest, req_agent, req_txn, htag, line);
   if (op == SNP_QUERY) {
-    fail(cycle, (uint64_t)line, "QUERY snoop with no filter error injected");
+    line_t *l = find_line((uint64_t)line, 1);
+    int lost = lost_ways[line_set(l->addr)] && (!l->dir_valid || l->dir_lost);
+    if (!l->dir_unknown && !lost && !recovery_any)
+      fail(cycle, l->addr, "QUERY for a line whose entry has no uncorrectable error");
+    if (live(d) != live(all_agents()))
+      fail(cycle, l->addr, "QUERY to mask 0x%llx, expected every agent that has not failed 0x%llx",
+           (unsigned long long)d, (unsigned long long)live(all_agents()));
+    if (snp_map[htag].kind) fail(cycle, l->addr, "QUERY reuses busy home tag 0x%x", htag);
+    query_t *y = (query_t *)calloc(1, sizeof(query_t));
+    y->ln = l;
+    y->mask = d;
+    y->owner = -1;
+    y->htag = htag;
+    snp_map[htag].kind = 3;
+    snp_map[htag].qry = y;
+    snp_map[htag].req = NULL;
+    open_queries++;
+    if (live(y->mask) == 0) query_finish(y, cycle);
     return;
   }
   req_t *q = find_open(req_agent, req_txn);
@@ -786,6 +896,7 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
 
 WF_DPI void ref_port_rsp_in(long long cycle, int op, int src, int htag) {
   note("c%lld rsp in op %d from a%d htag 0x%x", cycle, op, src, htag);
+  if ((dead_mask >> src) & 1) return;
   if (op == RSP_COMP_ACK) {
     req_t *q = cpl_map[htag];
     if (!q || q->agent != src) {
@@ -812,6 +923,20 @@ WF_DPI void ref_port_rsp_in(long long cycle, int op, int src, int htag) {
       else
         fail(cycle, q->line, "forward target answered op %d", op);
     }
+  } else if (m->kind == 3) {
+    query_t *y = m->qry;
+    if (!((y->mask >> src) & 1) || ((y->responded >> src) & 1)) {
+      fail(cycle, y->ln->addr, "QUERY answer from agent %d not queried", src);
+      return;
+    }
+    if (op < RSP_QRY_I || op > RSP_QRY_M) fail(cycle, y->ln->addr, "QUERY answered with op %d", op);
+    y->responded |= bit(src);
+    if (op >= RSP_QRY_S && op <= RSP_QRY_M) y->holders |= bit(src);
+    if (op >= RSP_QRY_E && op <= RSP_QRY_M && y->owner < 0) {
+      y->owner = src;
+      y->owner_dirty = op != RSP_QRY_E;
+    }
+    if ((live(y->mask) & ~y->responded) == 0) query_finish(y, cycle);
   } else if (m->kind == 2) {
     binv_t *b = m->binv;
     if (!((b->mask >> src) & 1) || ((b->responded >> src) & 1)) {
@@ -830,10 +955,14 @@ static void check_complete(req_t *q, long cycle, int kind, int grant, int htag) 
   if (q->phase == PH_ARRIVED) start(q, cycle);
   int exp = q->exp_cpl;
   int ok = 0;
+  int fwd_dead = q->exp_fwd_op >= 0 && ((dead_mask >> q->exp_fwd_agent) & 1) && q->fwd_result != 1;
+  if (fwd_dead) q->expect_poison = 1;
   switch (exp) {
     case CPL_DAT: ok = kind == RSPO_DAT && grant == q->exp_grant; break;
     case CPL_FWD:
-      if (q->fwd_result == 1)
+      if (fwd_dead)
+        ok = kind == RSPO_DAT && grant == q->exp_grant;
+      else if (q->fwd_result == 1)
         ok = kind == RSPO_COMP && grant == q->exp_grant;
       else if (q->fwd_result == 2)
         ok = kind == RSPO_DAT && grant == q->exp_grant;
@@ -849,13 +978,13 @@ static void check_complete(req_t *q, long cycle, int kind, int grant, int htag) 
     fail(cycle, q->line, "%s from agent %d txn %d (row %s): completion %s grant %s, expected %s grant %s (forward answer %d)",
          op_names[q->op], q->agent, q->txn, row_names[q->row], rspo_names[kind], gr_names[grant & 3], cpl_names[exp],
          gr_names[q->exp_grant], q->fwd_result);
-  if (q->exp_fwd_op >= 0 && !q->fwd_seen)
+  if (q->exp_fwd_op >= 0 && !q->fwd_seen && !fwd_dead)
     fail(cycle, q->line, "%s from agent %d (row %s) completed without its forward to agent %d", op_names[q->op],
          q->agent, row_names[q->row], q->exp_fwd_agent);
-  if (q->inv_seen != q->exp_inv)
+  if (live(q->inv_seen) != live(q->exp_inv))
     fail(cycle, q->line, "%s from agent %d (row %s) completed with INV sent to 0x%llx, expected 0x%llx", op_names[q->op],
          q->agent, row_names[q->row], (unsigned long long)q->inv_seen, (unsigned long long)q->exp_inv);
-  if (q->responded != q->snooped || (q->snooped && q->last_resp >= cycle))
+  if ((live(q->snooped) & ~q->responded) || (live(q->snooped) && q->last_resp >= cycle))
     fail(cycle, q->line, "%s from agent %d (row %s) completed before every snoop response was in (snooped 0x%llx, answered 0x%llx)",
          op_names[q->op], q->agent, row_names[q->row], (unsigned long long)q->snooped, (unsigned long long)q->responded);
   q->phase = PH_COMPLETED;
@@ -873,7 +1002,9 @@ WF_DPI void ref_port_rsp_out(long long cycle, int op, int dest, int txn, int hta
     return;
   }
   check_complete(q, cycle, op, grant, htag);
-  if (op == RSPO_COMP || op == RSPO_COMP_UPG || op == RSPO_WB_GO) {
+  if (q->dead) {
+    release(q, cycle);
+  } else if (op == RSPO_COMP || op == RSPO_COMP_UPG || op == RSPO_WB_GO) {
     if (cpl_map[htag]) fail(cycle, q->line, "completion reuses home tag 0x%x still waiting for its acknowledgement", htag);
     cpl_map[htag] = q;
     q->beats = 2;
@@ -905,8 +1036,12 @@ WF_DPI void ref_port_dat_out(long long cycle, int dest, int txn, int htag, int b
       if (!l->last_read_valid) {
         fail(cycle, l->addr, "DAT out to agent %d with no memory read of the line", dest);
       } else {
-        if (poison != l->last_read_poison)
-          fail(cycle, l->addr, "DAT out poison %d, memory read returned poison %d", poison, l->last_read_poison);
+        if (!poison && l->last_read_poison)
+          fail(cycle, l->addr, "DAT out without poison, memory read returned poison");
+        else if (poison && !l->last_read_poison && !l->poison_allowed && !q->expect_poison)
+          fail(cycle, l->addr, "DAT out poisoned, memory read returned good data");
+        if (q->expect_poison && !poison)
+          fail(cycle, l->addr, "DAT out to agent %d without poison after its forward owner failed", dest);
         if (!poison && !l->last_read_poison && (uint64_t)token != l->last_read_token)
           fail(cycle, l->addr, "DAT out data 0x%016llx, memory returned 0x%016llx", (unsigned long long)token,
                (unsigned long long)l->last_read_token);
@@ -922,7 +1057,7 @@ WF_DPI void ref_port_dat_out(long long cycle, int dest, int txn, int htag, int b
   q->beats++;
   if (q->beats == 2) {
     if (q->ln) q->ln->last_read_valid = 0;
-    if (grant == GR_I || error) {
+    if (grant == GR_I || error || q->dead) {
       release(q, cycle);
     } else {
       if (cpl_map[htag]) fail(cycle, q->line, "completion reuses home tag 0x%x still waiting for its acknowledgement", htag);
@@ -933,6 +1068,7 @@ WF_DPI void ref_port_dat_out(long long cycle, int dest, int txn, int htag, int b
 
 WF_DPI void ref_port_dat_in(long long cycle, int src, int htag, int beat, int poison, int data_valid, long long token) {
   note("c%lld dat in from a%d htag 0x%x beat %d poison %d valid %d", cycle, src, htag, beat, poison, data_valid);
+  if ((dead_mask >> src) & 1) return;
   if (!dat_in_seen[htag]) {
     dat_in_src[htag] = src;
     dat_in_poison[htag] = poison;
@@ -972,12 +1108,14 @@ WF_DPI void ref_port_dat_in(long long cycle, int src, int htag, int beat, int po
 WF_DPI void ref_final_check(long long cycle, int quiet) {
   if (quiet && open_requests) fail(cycle, 0, "%ld requests still open at the end of the test", open_requests);
   if (quiet && open_binvs) fail(cycle, 0, "%ld back-invalidations still open at the end of the test", open_binvs);
+  if (quiet && open_queries) fail(cycle, 0, "%ld QUERY broadcasts still open at the end of the test", open_queries);
   int *per_set = (int *)calloc((size_t)sf_sets, sizeof(int));
   for (size_t i = 0; i < table_size; i++)
     for (line_t *l = table[i]; l; l = l->next) {
       if (l->dir_valid) per_set[(l->addr >> 5) & (uint64_t)(sf_sets - 1)]++;
       uint64_t covered = 0;
-      if (l->dir_valid) covered = dir_expand(l) | (l->dir_state != DIR_S ? bit(l->dir_owner) : 0);
+      if (l->dir_unknown || l->dir_lost) covered = ~0ULL;
+      else if (l->dir_valid) covered = dir_expand(l) | (l->dir_state != DIR_S ? bit(l->dir_owner) : 0);
       for (int a = 0; a < num_agents; a++)
         if (l->st[a] != ST_I && !((covered >> a) & 1))
           fail(cycle, l->addr, "agent %d holds the line in %s, not covered by the filter entry", a, st_names[l->st[a]]);
@@ -987,3 +1125,179 @@ WF_DPI void ref_final_check(long long cycle, int quiet) {
     if (per_set[s] > sf_ways) fail(cycle, 0, "set %d holds %d lines, more than %d ways", s, per_set[s], sf_ways);
   free(per_set);
 }
+
+/* DPI: FAILED AGENTS AND FILTER ERRORS */
+WF_DPI void ref_agent_dead(long long cycle, int agent) {
+  dead_mask |= bit(agent);
+  note("c%lld agent %d failed", cycle, agent);
+  for (size_t i = 0; i < table_size; i++)
+    for (line_t *l = table[i]; l; l = l->next) {
+      int owner = l->dir_valid && l->dir_state != DIR_S && l->dir_owner == agent;
+      if (l->st[agent] != ST_I || owner) l->poison_allowed = 1;
+      l->st[agent] = ST_I;
+      l->poi[agent] = 0;
+    }
+  for (int t = 0; t < MAX_TXN; t++) {
+    req_t *r = by_agent_txn[agent][t];
+    while (r) {
+      req_t *n = r->next;
+      r->dead = 1;
+      if (r->phase == PH_COMPLETED) release(r, (long)cycle);
+      r = n;
+    }
+  }
+  /* binvs and queries waiting only on this agent finish now */
+  for (int h = 0; h < MAX_HTAG; h++) {
+    if (snp_map[h].kind == 2) binv_check_done(snp_map[h].binv, (long)cycle);
+    else if (snp_map[h].kind == 3 && (live(snp_map[h].qry->mask) & ~snp_map[h].qry->responded) == 0)
+      query_finish(snp_map[h].qry, (long)cycle);
+  }
+}
+
+WF_DPI void ref_sf_unknown(long long line) {
+  line_t *l = find_line((uint64_t)line, 1);
+  damage_injected = 1;
+  if (l->dir_valid) l->dir_unknown = 1;
+}
+
+WF_DPI void ref_damage_injected(void) { damage_injected = 1; }
+
+WF_DPI void ref_recovery_any(int on) {
+  recovery_any = on;
+  if (on) damage_injected = 1;
+}
+
+/* DPI: DEBUG WINDOW */
+typedef struct {
+  int valid, lost, state, owner, uncorr;
+  uint64_t tag;
+  uint32_t sharers;
+} dbg_way_t;
+
+static dbg_way_t dbg_ways[16];
+static int *dbg_sets = NULL;
+static int dbg_nsets = 0;
+
+/* Sets that hold a predicted entry, an agent copy or a LOST way, in ascending order. */
+WF_DPI int ref_dbg_begin(void) {
+  char *mark = (char *)calloc((size_t)sf_sets, 1);
+  for (size_t i = 0; i < table_size; i++)
+    for (line_t *l = table[i]; l; l = l->next) {
+      int held = l->dir_valid || l->dir_lost;
+      for (int a = 0; a < num_agents && !held; a++) held = l->st[a] != ST_I;
+      if (held) mark[line_set(l->addr)] = 1;
+    }
+  for (int s = 0; s < sf_sets; s++)
+    if (lost_ways[s]) mark[s] = 1;
+  free(dbg_sets);
+  dbg_sets = (int *)malloc(sizeof(int) * (size_t)sf_sets);
+  dbg_nsets = 0;
+  for (int s = 0; s < sf_sets; s++)
+    if (mark[s]) dbg_sets[dbg_nsets++] = s;
+  free(mark);
+  return dbg_nsets;
+}
+
+WF_DPI int ref_dbg_set(int i) { return i >= 0 && i < dbg_nsets ? dbg_sets[i] : 0; }
+
+WF_DPI void ref_dbg_way(int way, int valid, int lost, long long tag, int state, int owner, int sharers, int uncorr) {
+  if (way < 0 || way >= 16) return;
+  dbg_ways[way].valid = valid;
+  dbg_ways[way].lost = lost;
+  dbg_ways[way].tag = (uint64_t)tag;
+  dbg_ways[way].state = state;
+  dbg_ways[way].owner = owner;
+  dbg_ways[way].sharers = (uint32_t)sharers;
+  dbg_ways[way].uncorr = uncorr;
+}
+
+/* Agents in the sharer field as stored, without the owner. */
+static uint64_t dbg_sharers(dbg_way_t *w) {
+  uint64_t m = 0;
+  if (!large_build) return (uint64_t)w->sharers & all_agents();
+  if ((w->sharers >> 28) & 1) {
+    for (int g = 0; g < 16; g++)
+      if ((w->sharers >> g) & 1) m |= 0xFULL << (4 * g);
+    return m & all_agents();
+  }
+  for (int k = 0; k < 4; k++)
+    if ((w->sharers >> (7 * k + 6)) & 1) m |= bit((w->sharers >> (7 * k)) & 0x3F);
+  return m;
+}
+
+static uint64_t dbg_holders(dbg_way_t *w) {
+  uint64_t m = dbg_sharers(w);
+  if (w->state == DIR_EM || w->state == DIR_O) m |= bit(w->owner);
+  return m;
+}
+
+/* Compare the entries read from one set with the prediction. With sync set, the damage that
+   the read found (UNKNOWN and LOST ways) is taken into the prediction first, because the
+   testbench cannot tell which way an injection hit. Returns the number of mismatches. */
+WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
+  long before = errors;
+  int lost = 0;
+  for (int w = 0; w < sf_ways; w++) {
+    dbg_way_t *d = &dbg_ways[w];
+    if (d->valid && d->lost) lost++;
+    if (d->uncorr && !damage_injected) fail(cycle, 0, "debug read of set %d way %d found an uncorrectable error", set, w);
+    if (d->valid && !d->lost && d->state == 3 && !damage_injected)
+      fail(cycle, 0, "set %d way %d is UNKNOWN with no error injected", set, w);
+  }
+  if (sync) lost_ways[set] = lost;
+  if (lost && !damage_injected) fail(cycle, 0, "set %d has %d LOST ways with no error injected", set, lost);
+  for (size_t i = 0; i < table_size; i++)
+    for (line_t *l = table[i]; l; l = l->next) {
+      if (line_set(l->addr) != set) continue;
+      int hit = -1, hits = 0;
+      for (int w = 0; w < sf_ways; w++)
+        if (dbg_ways[w].valid && !dbg_ways[w].lost && dbg_ways[w].tag == line_tag(l->addr)) {
+          if (hit < 0) hit = w;
+          hits++;
+        }
+      if (hits > 1) fail(cycle, l->addr, "set %d holds the line's tag in %d ways", set, hits);
+      int unknown = hit >= 0 && dbg_ways[hit].state == 3;
+      if (sync) {
+        if (unknown && l->dir_valid) l->dir_unknown = 1;
+        if (hit < 0 && l->dir_valid && lost) {
+          l->dir_valid = 0;
+          l->dir_lost = 1;
+          dir_clear_sharers(l);
+        }
+      }
+      if (l->binv) continue;
+      if (l->dir_valid && !l->dir_unknown) {
+        if (hit < 0) {
+          if (!lost) fail(cycle, l->addr, "predicted entry (state %d owner %d) is missing from set %d", l->dir_state, l->dir_owner, set);
+        } else if (unknown) {
+          if (!recovery_any) fail(cycle, l->addr, "entry is UNKNOWN, predicted state %d", l->dir_state);
+        } else {
+          dbg_way_t *d = &dbg_ways[hit];
+          uint64_t exp_sh = dir_expand(l);
+          uint64_t got_sh = dbg_sharers(d);
+          int coarse = large_build && ((d->sharers >> 28) & 1);
+          if (d->state != l->dir_state || (l->dir_state != DIR_S && d->owner != l->dir_owner) ||
+              coarse != l->dir_coarse || got_sh != exp_sh)
+            fail(cycle, l->addr, "set %d way %d holds state %d owner %d sharers 0x%08x, predicted state %d owner %d sharers 0x%llx%s",
+                 set, hit, d->state, d->owner, d->sharers, l->dir_state, l->dir_owner, (unsigned long long)exp_sh,
+                 l->dir_coarse ? " coarse" : "");
+        }
+      } else if (!l->dir_valid && !l->dir_lost && hit >= 0 && !(recovery_any && unknown)) {
+        fail(cycle, l->addr, "set %d way %d holds an entry (state %d owner %d) for a line the model has none", set, hit,
+             dbg_ways[hit].state, dbg_ways[hit].owner);
+      }
+      uint64_t covered = lost ? ~0ULL : 0;
+      if (hit >= 0) covered |= unknown ? ~0ULL : dbg_holders(&dbg_ways[hit]);
+      for (int a = 0; a < num_agents; a++)
+        if (l->st[a] != ST_I && !((dead_mask >> a) & 1) && !((covered >> a) & 1))
+          fail(cycle, l->addr, "agent %d holds the line in %s, not covered by set %d", a, st_names[l->st[a]], set);
+    }
+  return (int)(errors - before);
+}
+
+WF_DPI int ref_line_unknown(long long line) {
+  line_t *l = find_line((uint64_t)line, 0);
+  return l && (l->dir_unknown || l->dir_lost);
+}
+
+WF_DPI int ref_lost_count(long long line) { return lost_ways[line_set((uint64_t)line)]; }

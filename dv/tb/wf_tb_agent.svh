@@ -26,29 +26,53 @@ class wf_tb_agent;
     home_tag_t  dat_htag;
   } pend_t;
 
-  int           id;
-  wf_tb_cfg     cfg;
-  wf_tb_rand    rng;
-  wf_tb_lines   lines;
-  slice_id_t    slice;
-  longint       now;
-  bit           traffic;
-  bit           directed;
-  int unsigned  issued;
-  int unsigned  completed;
+  int          id;
+  wf_tb_cfg    cfg;
+  wf_tb_rand   rng;
+  wf_tb_lines  lines;
+  slice_id_t   slice;
+  longint      now;
+  bit          traffic;
+  bit          directed;
+  int unsigned issued;
+  int unsigned completed;
 
-  copy_t        copies      [line_addr_t];
-  pend_t        pend[int];
-  int           busy        [line_addr_t];
-  int           next_txn;
-  longint       store_count;
+  copy_t       copies      [line_addr_t];
+  pend_t       pend[int];
+  int          busy        [line_addr_t];
+  int          next_txn;
+  longint      store_count;
+
+  // SLOW AND FAILING AGENTS
+  typedef struct {
+    longint       due;
+    rsp_in_flit_t flit;
+  } held_rsp_t;
+
+  typedef struct {
+    longint       due;
+    dat_in_flit_t flit;
+  } held_dat_t;
+
+  int unsigned        ack_delay;  // extra cycles before each COMP_ACK
+  int unsigned        snp_delay;  // extra cycles before each snoop answer
+  bit           [7:0] snp_delay_ops;  // snoop opcodes that snp_delay applies to
+  bit           [7:0] mute_snp;  // snoop opcodes answered late or never
+  bit                 mute_wb;  // no data after WB_GO
+  bit                 mute_ack;  // no COMP_ACK
+  int unsigned        late_delay;  // a withheld answer is sent this late, 0 for never
+  bit                 dead;
+  bit                 hw_failed;  // the home has reported this agent failed
+  held_rsp_t          held_rsp                                                        [$];
+  held_dat_t          held_dat                                                        [$];
+  int unsigned        snoops_seen;
 
   // OUTBOXES
-  req_flit_t    req_q       [          $];
-  bit           req_urgent_q[          $];
-  rsp_in_flit_t rsp_q       [          $];
-  dat_in_flit_t dat_q       [          $];
-  fwd_msg_t     fwd_q       [          $];
+  req_flit_t          req_q                                                           [$];
+  bit                 req_urgent_q                                                    [$];
+  rsp_in_flit_t       rsp_q                                                           [$];
+  dat_in_flit_t       dat_q                                                           [$];
+  fwd_msg_t           fwd_q                                                           [$];
 
   function new(int id, wf_tb_cfg cfg, wf_tb_rand rng, wf_tb_lines lines);
     this.id = id;
@@ -73,6 +97,18 @@ class wf_tb_agent;
     traffic = 0;
     issued = 0;
     completed = 0;
+    held_rsp.delete();
+    held_dat.delete();
+    ack_delay = cfg.ack_delay;
+    snp_delay = 0;
+    snp_delay_ops = '0;
+    mute_snp = '0;
+    mute_wb = 0;
+    mute_ack = 0;
+    late_delay = 0;
+    dead = 0;
+    hw_failed = 0;
+    snoops_seen = 0;
   endfunction
 
   function string name();
@@ -112,8 +148,45 @@ class wf_tb_agent;
   endfunction
 
   function bit idle();
+    if (dead)
+      return req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 && fwd_q.size() == 0;
     return pend.num() == 0 && req_q.size() == 0 && rsp_q.size() == 0 && dat_q.size() == 0 &&
-        fwd_q.size() == 0;
+        fwd_q.size() == 0 && held_rsp.size() == 0 && held_dat.size() == 0;
+  endfunction
+
+  // A failed agent keeps nothing the checks could see: its copies leave the model and its
+  // requests are abandoned.
+  function void die();
+    if (dead) return;
+    dead = 1;
+    traffic = 0;
+    ref_agent_dead(now, id);
+    copies.delete();
+    pend.delete();
+    busy.delete();
+    if (cfg.verbose) $display("%0d: agent %0d stops answering", now, id);
+  endfunction
+
+  function void hold_rsp(rsp_in_op_e op, home_tag_t htag, int unsigned delay);
+    rsp_in_flit_t f;
+    f.op   = op;
+    f.src  = agent_t'(id);
+    f.htag = htag;
+    held_rsp.push_back('{due: now + delay, flit: f});
+  endfunction
+
+  function void release_held();
+    for (int k = held_rsp.size() - 1; k >= 0; k--)
+    if (held_rsp[k].due <= now) begin
+      rsp_q.push_back(held_rsp[k].flit);
+      held_rsp.delete(k);
+    end
+    for (int k = 0; k < held_dat.size(); k++)
+    if (held_dat[k].due <= now) begin
+      dat_q.push_back(held_dat[k].flit);
+      held_dat.delete(k);
+      k--;
+    end
   endfunction
 
   // REQUESTS
@@ -176,6 +249,8 @@ class wf_tb_agent;
     line_addr_t   line;
     agent_state_e st;
     int unsigned  r;
+    release_held();
+    if (dead) return;
     if (!traffic || pend.num() >= cfg.max_outstanding || !rng.chance(cfg.issue_pct)) return;
     if (cfg.fresh) begin
       void'(issue(REQ_GETS, lines.fresh(rng)));
@@ -205,15 +280,29 @@ class wf_tb_agent;
   endfunction
 
   // SNOOPS
-  function void send_rsp(rsp_in_op_e op, home_tag_t htag);
+  function void send_rsp(rsp_in_op_e op, home_tag_t htag, int unsigned delay = 0);
     rsp_in_flit_t f;
+    if (delay != 0) begin
+      hold_rsp(op, htag, delay);
+      return;
+    end
     f.op   = op;
     f.src  = agent_t'(id);
     f.htag = htag;
     rsp_q.push_back(f);
   endfunction
 
-  function void send_line(home_tag_t htag, line_addr_t line, bit data_valid);
+  function void send_ack(home_tag_t htag);
+    if (mute_ack) begin
+      if (late_delay != 0) hold_rsp(RSP_COMP_ACK, htag, late_delay);
+      die();
+      return;
+    end
+    send_rsp(RSP_COMP_ACK, htag, ack_delay);
+  endfunction
+
+  function void send_line(home_tag_t htag, line_addr_t line, bit data_valid,
+                          int unsigned delay = 0);
     dat_in_flit_t f;
     line_data_t   d;
     bit           poison;
@@ -228,7 +317,8 @@ class wf_tb_agent;
       f.poison = poison;
       f.data_valid = data_valid;
       f.data = d[b*DataW+:DataW];
-      dat_q.push_back(f);
+      if (delay != 0) held_dat.push_back('{due: now + delay, flit: f});
+      else dat_q.push_back(f);
     end
   endfunction
 
@@ -244,12 +334,63 @@ class wf_tb_agent;
     fwd_q.push_back(m);
   endfunction
 
+  function int unsigned sdelay(snp_op_e op);
+    return snp_delay_ops[op] ? snp_delay : 0;
+  endfunction
+
+  function rsp_in_op_e query_answer(agent_state_e st);
+    case (st)
+      ST_S: return RSP_QRY_S;
+      ST_E: return RSP_QRY_E;
+      ST_O: return RSP_QRY_O;
+      ST_M: return RSP_QRY_M;
+      default: return RSP_QRY_I;
+    endcase
+  endfunction
+
+  // A withheld snoop kills the agent. Its answer, if sent at all, carries no data to the
+  // requester, and BINV data follows the answer equally late.
+  function void on_snoop_withheld(snp_flit_t s, agent_state_e st);
+    rsp_in_op_e op;
+    case (s.op)
+      SNP_FWD_S, SNP_FWD_X: op = st inside {ST_M, ST_O, ST_E} ? RSP_FWDED : RSP_NODATA;
+      SNP_BINV: op = st inside {ST_M, ST_O} ? RSP_BINV_DATA : RSP_ACK;
+      SNP_QUERY: op = query_answer(st);
+      default: op = RSP_ACK;
+    endcase
+    if (cfg.verbose)
+      $display(
+          "%0d: agent %0d withholds snoop op %0d line %h state %s", now, id, s.op, s.addr, st.name()
+      );
+    if (late_delay != 0) begin
+      hold_rsp(op, s.htag, late_delay);
+      if (op == RSP_BINV_DATA) begin
+        dat_in_flit_t f;
+        for (int b = 0; b < 2; b++) begin
+          f.src = agent_t'(id);
+          f.htag = s.htag;
+          f.beat = 1'(b);
+          f.poison = 1'b0;
+          f.data_valid = 1'b1;
+          f.data = '0;
+          held_dat.push_back('{due: now + late_delay, flit: f});
+        end
+      end
+    end
+    die();
+  endfunction
+
   function void on_snoop(snp_flit_t s);
     agent_state_e st;
     line_addr_t   line;
     line = s.addr;
     st   = state_of(line);
+    snoops_seen++;
     if (!s.dest[id]) tb_error(now, $sformatf("%s got a snoop not addressed to it", name()));
+    if (dead || mute_snp[s.op]) begin
+      on_snoop_withheld(s, st);
+      return;
+    end
     if (line_slice(line) != slice)
       tb_error(now, $sformatf("%s got a snoop for slice %0d", name(), line_slice(line)));
     if (cfg.verbose)
@@ -267,46 +408,38 @@ class wf_tb_agent;
         if (st inside {ST_M, ST_O, ST_E}) begin
           forward(s);
           set_state(line, st == ST_E ? ST_S : ST_O);
-          send_rsp(RSP_FWDED, s.htag);
+          send_rsp(RSP_FWDED, s.htag, sdelay(s.op));
         end else begin
-          send_rsp(RSP_NODATA, s.htag);
+          send_rsp(RSP_NODATA, s.htag, sdelay(s.op));
         end
       end
       SNP_FWD_X: begin
         if (st inside {ST_M, ST_O, ST_E}) begin
           forward(s);
           set_state(line, ST_I);
-          send_rsp(RSP_FWDED, s.htag);
+          send_rsp(RSP_FWDED, s.htag, sdelay(s.op));
         end else begin
           set_state(line, ST_I);
-          send_rsp(RSP_NODATA, s.htag);
+          send_rsp(RSP_NODATA, s.htag, sdelay(s.op));
         end
       end
       SNP_INV: begin
         if (st inside {ST_M, ST_E})
           tb_error(now, $sformatf("%s got INV for line %h held in %s", name(), line, st.name()));
         set_state(line, ST_I);
-        send_rsp(RSP_ACK, s.htag);
+        send_rsp(RSP_ACK, s.htag, sdelay(s.op));
       end
       SNP_BINV: begin
         if (st inside {ST_M, ST_O}) begin
-          send_rsp(RSP_BINV_DATA, s.htag);
-          send_line(s.htag, line, 1'b1);
+          send_rsp(RSP_BINV_DATA, s.htag, sdelay(s.op));
+          send_line(s.htag, line, 1'b1, sdelay(s.op));
         end else begin
-          send_rsp(RSP_ACK, s.htag);
+          send_rsp(RSP_ACK, s.htag, sdelay(s.op));
         end
         set_state(line, ST_I);
       end
-      SNP_QUERY: begin
-        case (st)
-          ST_S: send_rsp(RSP_QRY_S, s.htag);
-          ST_E: send_rsp(RSP_QRY_E, s.htag);
-          ST_O: send_rsp(RSP_QRY_O, s.htag);
-          ST_M: send_rsp(RSP_QRY_M, s.htag);
-          default: send_rsp(RSP_QRY_I, s.htag);
-        endcase
-      end
-      default: tb_error(now, $sformatf("%s got snoop with opcode %0d", name(), s.op));
+      SNP_QUERY: send_rsp(query_answer(st), s.htag, sdelay(s.op));
+      default:   tb_error(now, $sformatf("%s got snoop with opcode %0d", name(), s.op));
     endcase
   endfunction
 
@@ -336,8 +469,9 @@ class wf_tb_agent;
     st = grant == GRANT_M ? ST_M : grant == GRANT_E ? ST_E : ST_S;
     ref_install(now, id, longint'(p.line), int'(grant), longint'(data[63:0]), int'(poison), src);
     copies[p.line] = '{state: st, token: data[63:0], poison: poison};
-    send_rsp(RSP_COMP_ACK, htag);
     finish(txn);
+    send_ack(htag);
+    if (dead) return;
     if (st == ST_M && !poison && p.store_after && (directed || rng.chance(cfg.store_pct)))
       store(p.line);
     if (cfg.fresh && rng.chance(cfg.fresh_drop_pct)) set_state(p.line, ST_I);
@@ -361,6 +495,7 @@ class wf_tb_agent;
       $display(
           "%0d: agent %0d rsp op %0d txn %0d grant %0d htag %h", now, id, f.op, txn, f.grant, f.htag
       );
+    if (dead) return;
     if (!check_txn(txn, $sformatf("RSP op %0d", f.op))) return;
     p  = pend[txn];
     st = state_of(p.line);
@@ -385,8 +520,9 @@ class wf_tb_agent;
         ref_install(now, id, longint'(p.line), int'(GRANT_M), longint'(copies[p.line].token),
                     int'(copies[p.line].poison), SrcUpg);
         copies[p.line].state = ST_M;
-        send_rsp(RSP_COMP_ACK, f.htag);
         finish(txn);
+        send_ack(f.htag);
+        if (dead) return;
         if (!copies[p.line].poison && p.store_after && (directed || rng.chance(cfg.store_pct)))
           store(p.line);
       end
@@ -394,6 +530,12 @@ class wf_tb_agent;
         if (p.op != 3'(REQ_PUTX)) tb_error(now, $sformatf("%s WB_GO for op %0d", name(), p.op));
         if (st == ST_I)
           tb_error(now, $sformatf("%s WB_GO for line %h it no longer holds", name(), p.line));
+        if (mute_wb) begin
+          if (late_delay != 0) send_line(f.htag, p.line, st != ST_E, late_delay);
+          finish(txn);
+          die();
+          return;
+        end
         send_line(f.htag, p.line, st != ST_E);
         set_state(p.line, ST_I);
         finish(txn);
@@ -418,6 +560,7 @@ class wf_tb_agent;
     int    txn;
     pend_t p;
     txn = int'(f.txn);
+    if (dead) return;
     if (!check_txn(txn, "DAT")) return;
     p = pend[txn];
     if (p.op == 3'(REQ_PUTX) || p.comp_seen || p.beats[f.beat]) begin
@@ -468,6 +611,7 @@ class wf_tb_agent;
     int    txn;
     pend_t p;
     txn = int'(m.txn);
+    if (dead) return;
     if (!check_txn(txn, "forwarded data")) return;
     p = pend[txn];
     if (p.fwd_seen || p.line != m.line || p.op == 3'(REQ_PUTX) || p.beats != 0) begin

@@ -39,6 +39,15 @@ class wf_tb_cfg;
   bit          fresh             = 0;  // every request to a new line
   int unsigned fresh_drop_pct    = 50;
 
+  // AGENTS
+  int unsigned ack_delay         = 0;  // extra cycles before every COMP_ACK
+  bit          dbg_check         = 0;  // read the filter through the debug window at the end
+
+  // ERROR INJECTION DURING A THROUGHPUT RUN
+  int unsigned inj_period        = 0;  // cycles between injections, 0 for a clean run
+  int unsigned min_err_pct       = 90;  // throughput with errors as a share of the clean run
+  bit          inj_check_period  = 0;  // expect one injection per PERIOD cycles
+
   // RESET AND MEASUREMENT
   int unsigned reset_at          = 0;  // cycle of a reset in mid-traffic, 0 for none
   int unsigned reset_len         = 8;
@@ -87,6 +96,11 @@ class wf_tb_cfg;
     void'($value$plusargs("tput_warm=%d", tput_warm));
     void'($value$plusargs("tput_window=%d", tput_window));
     void'($value$plusargs("min_tput=%d", min_tput_permille));
+    void'($value$plusargs("ack_delay=%d", ack_delay));
+    if ($test$plusargs("dbg_check")) dbg_check = 1;
+    void'($value$plusargs("inj_period=%d", inj_period));
+    void'($value$plusargs("min_err_pct=%d", min_err_pct));
+    if ($test$plusargs("inj_check_period")) inj_check_period = 1;
     if (active_agents > NumAgents) active_agents = NumAgents;
   endfunction
 

@@ -15,16 +15,87 @@ class wf_tb_env;
     CMD_EXPECT_STATE,
     CMD_LATENCY_AR,
     CMD_LATENCY_SNP,
-    CMD_REGS
+    CMD_REGS,
+    CMD_APB_WRITE,
+    CMD_APB_READ,
+    CMD_APB_MIN,
+    CMD_APB_IDLE,
+    CMD_POLL,
+    CMD_AGENT,
+    CMD_UNKNOWN,
+    CMD_DAMAGE,
+    CMD_DBG_CHECK,
+    CMD_EXPECT_IRQ,
+    CMD_WAIT_AGENT,
+    CMD_MARK_FAILED,
+    CMD_RECOVERY_ANY,
+    CMD_NOTE_REG,
+    CMD_TPUT_COMPARE,
+    CMD_EXPECT_MEM_POISON,
+    CMD_EXPECT_RECOVERED,
+    CMD_EXPECT_LOST
   } cmd_e;
 
   typedef struct {
-    cmd_e       kind;
-    int         agent;
-    int         op;
-    line_addr_t line;
-    int         value;
+    cmd_e        kind;
+    int          agent;
+    int          op;
+    line_addr_t  line;
+    line_addr_t  line2;
+    int          value;
+    logic [11:0] addr;
+    logic [31:0] data;
+    logic [31:0] mask;
+    logic [3:0]  strb;
+    bit          err;
   } cmd_t;
+
+  // Fields of CMD_AGENT
+  typedef enum int {
+    AG_ACK_DELAY,
+    AG_SNP_DELAY,
+    AG_MUTE_SNP,
+    AG_MUTE_WB,
+    AG_MUTE_ACK,
+    AG_LATE_DELAY
+  } agent_field_e;
+
+  // REGISTER OFFSETS
+  localparam logic [11:0] RegId = 12'h000;
+  localparam logic [11:0] RegHwcfg = 12'h004;
+  localparam logic [11:0] RegSnpTimeout = 12'h010;
+  localparam logic [11:0] RegScrubInterval = 12'h014;
+  localparam logic [11:0] RegScrubStatus = 12'h018;
+  localparam logic [11:0] RegScrubPasses = 12'h01C;
+  localparam logic [11:0] RegErrStatus = 12'h020;
+  localparam logic [11:0] RegErrIrqEn = 12'h024;
+  localparam logic [11:0] RegErrOverflow = 12'h028;
+  localparam logic [11:0] RegCntClear = 12'h02C;
+  localparam logic [11:0] RegFailedLo = 12'h030;
+  localparam logic [11:0] RegFailedHi = 12'h034;
+  localparam logic [11:0] RegDbgCtrl = 12'h040;
+  localparam logic [11:0] RegDbgTag = 12'h044;
+  localparam logic [11:0] RegDbgState = 12'h048;
+  localparam logic [11:0] RegDbgSharers = 12'h04C;
+  localparam logic [11:0] RegInjCtrl = 12'h050;
+  localparam logic [11:0] RegInjCount = 12'h054;
+  localparam int ClsSfCe = 0;
+  localparam int ClsSfUe = 1;
+  localparam int ClsReq = 2;
+  localparam int ClsRspDrop = 3;
+  localparam int ClsTimeout = 4;
+  localparam int ClsDatDrop = 7;
+  localparam logic [31:0] InjArm = 32'h10;
+  localparam logic [31:0] InjDouble = 32'h4;
+  localparam logic [31:0] InjRepeat = 32'h8;
+
+  function automatic logic [11:0] reg_count(int cls);
+    return 12'h080 + 12'(4 * cls);
+  endfunction
+
+  function automatic logic [11:0] reg_cap(int cls, int word);
+    return 12'h100 + 12'(16 * cls + 4 * word);
+  endfunction
 
   typedef enum int {
     PH_RESET,
@@ -33,33 +104,51 @@ class wf_tb_env;
     PH_DONE
   } phase_e;
 
-  wf_tb_cfg     cfg;
-  wf_tb_rand    rng;
-  wf_tb_lines   lines;
-  wf_tb_agent   agents                                                [];
-  wf_tb_fabric  fabric;
-  wf_tb_memory  mem;
-  wf_tb_apb     apb;
-  wf_tb_monitor mon;
+  wf_tb_cfg            cfg;
+  wf_tb_rand           rng;
+  wf_tb_lines          lines;
+  wf_tb_agent          agents                                                 [];
+  wf_tb_fabric         fabric;
+  wf_tb_memory         mem;
+  wf_tb_apb            apb;
+  wf_tb_monitor        mon;
 
-  longint       now;
-  phase_e       phase;
-  dut_in_t      drv;
-  int           reset_count;
-  bit           reset_done_mid;
-  bit           urgent_pending;
-  int           quiet_count;
-  int           wait_count;
-  cmd_t         script                                                [$ ];
-  string        rows                                                  [$ ];
-  int unsigned  row_min                                               [$ ];
-  string        notes                                                 [$ ];
-  bit           outputs_busy;
-  bit           test_ok;
-  bit           traffic_started;
-  int unsigned  tput_lines;
-  bit           regs_started;
-  int unsigned  expected_errors;  // ERR_STATUS bits the test provokes
+  longint              now;
+  phase_e              phase;
+  dut_in_t             drv;
+  int                  reset_count;
+  bit                  reset_done_mid;
+  bit                  urgent_pending;
+  int                  quiet_count;
+  int                  wait_count;
+  cmd_t                script                                                 [$ ];
+  string               rows                                                   [$ ];
+  int unsigned         row_min                                                [$ ];
+  string               notes                                                  [$ ];
+  bit                  outputs_busy;
+  bit                  test_ok;
+  bit                  traffic_started;
+  int unsigned         tput_lines;
+  bit                  regs_started;
+  int unsigned         expected_errors;  // ERR_STATUS bits the test provokes
+  logic         [63:0] expected_failed;  // FAILED_HI and FAILED_LO at the end
+  bit                  last_irq;
+  int                  poll_count;
+  bit                  poll_issued;
+  int                  dbg_phase;
+  int                  dbg_sets;
+  int                  dbg_index;
+  int                  dbg_way;
+  int                  dbg_polls;
+  int unsigned         dbg_mismatches;
+  int unsigned         dbg_entries;
+  longint              tput_begin;
+  real                 tput_rates                                             [$ ];
+  int unsigned         inj_word;
+  longint              inj_next;
+  longint              poll_start;
+  int unsigned         tput_window_lines;
+  line_addr_t          chosen_line;
 
   // ID, HWCFG, ERR_STATUS, FAILED_LO, FAILED_HI, ERR_COUNT[TIMEOUT], CAP_SRC[TIMEOUT], CAP_ADDR_LO[TIMEOUT]
   localparam int RegReads[8] = '{'h000, 'h004, 'h020, 'h030, 'h034, 'h090, 'h144, 'h148};
@@ -94,6 +183,16 @@ class wf_tb_env;
     tput_lines = 0;
     regs_started = 0;
     expected_errors = 0;
+    expected_failed = '0;
+    last_irq = 0;
+    poll_count = 0;
+    poll_issued = 0;
+    dbg_phase = 0;
+    dbg_mismatches = 0;
+    dbg_entries = 0;
+    tput_begin = -1;
+    inj_word = 1;
+    inj_next = -1;
     now = 0;
     test_ok = build(test);
   endfunction
@@ -151,6 +250,25 @@ class wf_tb_env;
         cfg.jitter = 12;
         cfg.reset_at = 3000;
       end
+      "handoff_deadlock": begin
+        if (cfg.ack_delay == 0) cfg.ack_delay = 1500;
+        cfg.watchdog = 40000;
+      end
+      "err_rate": begin
+        cfg.fresh = 1;
+        cfg.num_sets = 128;
+        cfg.issue_pct = 100;
+        cfg.max_outstanding = 4;
+        cfg.watchdog = 40000;
+        cfg.max_cycles = 800000;
+        if (cfg.inj_period == 0) cfg.inj_period = 2000;
+      end
+      "reset_first_access": begin
+        cfg.num_requests = 3000;
+        cfg.num_lines = 48;
+        cfg.jitter = 12;
+        cfg.reset_at = 2500;
+      end
       "throughput": begin
         cfg.fresh = 1;
         cfg.num_sets = 128;
@@ -164,7 +282,50 @@ class wf_tb_env;
 
   // SCRIPT HELPERS
   function void cmd(cmd_e kind, int agent = 0, int op = 0, line_addr_t line = '0, int value = 0);
-    script.push_back('{kind: kind, agent: agent, op: op, line: line, value: value});
+    script.push_back('{kind: kind, agent: agent, op: op, line: line, line2: '0, value: value,
+                     addr: '0, data: '0, mask: '0, strb: '1, err: 0});
+  endfunction
+
+  function void apb_cmd(cmd_e kind, logic [11:0] addr, logic [31:0] data = '0,
+                        logic [31:0] mask = '1, logic [3:0] strb = '1, bit err = 0, int value = 0);
+    script.push_back('{kind: kind, agent: 0, op: 0, line: '0, line2: '0, value: value,
+                     addr: addr, data: data, mask: mask, strb: strb, err: err});
+  endfunction
+
+  function void apb_w(logic [11:0] addr, logic [31:0] data, logic [3:0] strb = '1, bit err = 0);
+    apb_cmd(CMD_APB_WRITE, addr, data, '1, strb, err);
+  endfunction
+
+  function void apb_r(logic [11:0] addr, logic [31:0] expected, logic [31:0] mask = '1, bit err = 0,
+                      logic [2:0] prot = '0);
+    apb_cmd(CMD_APB_READ, addr, expected, mask, '1, err, int'(prot));
+  endfunction
+
+  // Poll until the masked register equals value, at most timeout cycles.
+  function void poll(logic [11:0] addr, logic [31:0] mask, logic [31:0] value, int timeout);
+    apb_cmd(CMD_POLL, addr, value, mask, '1, 0, timeout);
+  endfunction
+
+  function void agent_cfg(int agent, agent_field_e field, int value);
+    cmd(CMD_AGENT, agent, int'(field), '0, value);
+  endfunction
+
+  function void wait_cycles(int n);
+    cmd(CMD_WAIT, 0, 0, '0, n);
+  endfunction
+
+  function void quiet_point();
+    cmd(CMD_QUIET);
+  endfunction
+
+  // Arm one injection: word 0 tag, 1 state, 2 parity.
+  function void inject(int word, bit double_bit);
+    apb_w(RegInjCtrl, InjArm | (double_bit ? InjDouble : 0) | 32'(word));
+    cmd(CMD_APB_IDLE);
+  endfunction
+
+  function line_addr_t ln(int tag, int set);
+    return lines.make(longint'(tag), set);
   endfunction
 
   function void req(int agent, req_op_e op, line_addr_t line, bit store_after = 1);
@@ -191,9 +352,11 @@ class wf_tb_env;
     int         r;
     int         x;
     int         y;
+    int         group_sharers[5];
     r = 0;
     x = 1;
     y = 2;
+    group_sharers = '{5, 6, 7, 8, 12};
     line = lines.make(5, 17);
     bad = local_line(line_local(line), slice_id_t'(cfg.slice + 1));
     for (int a = 0; a < NumAgents; a++) agents[a].directed = 1;
@@ -380,17 +543,612 @@ class wf_tb_env;
         req(r, REQ_GETS, line);
         expect_row("gets_miss");
       end
-      "smoke", "random", "random_bp", "random_init", "hot_lines", "set_conflict", "reset_mid": begin
+      // RACES
+      "victim_live_tracker": begin
+        // L0 has a live tracker (slow FWD_X), L1 a completion-wait entry (slow COMP_ACK),
+        // L2 a waiter behind a live tracker; the new lines must evict around them.
+        int set;
+        set = 40;
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, 1 + k % 6, int'(REQ_GETS), ln(100 + k, set), 0);
+        quiet_point();
+        agent_cfg(1, AG_SNP_DELAY, 300);
+        script[$].line = 8'h02;
+        agent_cfg(3, AG_SNP_DELAY, 300);
+        script[$].line = 8'h02;
+        agent_cfg(14, AG_ACK_DELAY, 400);
+        cmd(CMD_REQ, 0, int'(REQ_GETX), ln(100, set), 1);
+        cmd(CMD_REQ, 14, int'(REQ_GETX), ln(101, set), 1);
+        cmd(CMD_REQ, 13, int'(REQ_GETX), ln(102, set), 1);
+        wait_cycles(2);
+        cmd(CMD_REQ, 12, int'(REQ_GETS), ln(102, set), 1);
+        wait_cycles(40);
+        for (int k = 0; k < SfWays - 1; k++)
+        cmd(CMD_REQ, 7 + k % 5, int'(REQ_GETS), ln(200 + k, set), 0);
+        quiet_point();
+        expect_row("binv", SfWays - 1);
+        cmd(CMD_DBG_CHECK);
+      end
+      "victim_race": begin
+        // A new line and then requests to every resident line of its set, one per cycle, so that
+        // some pass the CAM before the allocation commits its victim.
+        for (int r = 0; r < 3; r++) begin
+          int set;
+          set = 50 + r;
+          for (int k = 0; k < SfWays; k++)
+          cmd(CMD_REQ, 1 + k % 4, int'(REQ_GETX), ln(300 + k, set), 1);
+          quiet_point();
+          cmd(CMD_REQ, 0, int'(REQ_GETS), ln(400 + r, set), 0);
+          for (int k = 0; k < SfWays; k++) begin
+            int j;
+            j = r == 1 ? SfWays - 1 - k : k;
+            cmd(CMD_REQ, 5 + k % 8, r == 2 ? int'(REQ_GETX) : int'(REQ_GETS), ln(300 + j, set), 0);
+          end
+          quiet_point();
+        end
+        expect_row("binv", 3);
+        expect_row("victim_race", 1);
+        cmd(CMD_DBG_CHECK);
+      end
+      "set_all_held": begin
+        // Every way of the set held by a completion-wait entry, then two allocations.
+        int set;
+        int first;
+        set   = 44;
+        first = NumAgents / 2;
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, 1 + k % 4, int'(REQ_GETS), ln(500 + k, set), 0);
+        quiet_point();
+        for (int k = 0; k < SfWays; k++) agent_cfg(first + k % (NumAgents / 2), AG_ACK_DELAY, 500);
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, first + k % (NumAgents / 2), int'(REQ_GETX), ln(500 + k, set), 0);
+        wait_cycles(150);
+        cmd(CMD_REQ, 0, int'(REQ_GETS), ln(600, set), 0);
+        cmd(CMD_REQ, 5, int'(REQ_GETX), ln(601, set), 0);
+        quiet_point();
+        expect_row("binv", 2);
+        cmd(CMD_DBG_CHECK);
+      end
+      "binv_all_busy": begin
+        // Full sets owned by agents that answer BINV slowly, then a burst of allocations: every
+        // back-invalidation tracker busy and the general pool full.
+        int sets;
+        int n;
+        sets = LargeBuild ? 4 : 5;
+        for (int a = 1; a <= 4; a++) begin
+          agent_cfg(a, AG_SNP_DELAY, 300);
+          script[$].line = 8'h08;
+        end
+        for (int t = 0; t < sets; t++)
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, 1 + (t * SfWays + k) % 4, int'(REQ_GETX), ln(700 + k, 60 + t), 1);
+        quiet_point();
+        n = 0;
+        for (int k = 0; k < SfWays; k++)
+        for (int t = 0; t < sets; t++) begin
+          cmd(CMD_REQ, 5 + n % (NumAgents - 5), int'(REQ_GETS), ln(800 + k, 60 + t), 0);
+          n++;
+        end
+        quiet_point();
+        expect_row("binv", sets * SfWays);
+        cmd(CMD_DBG_CHECK);
+      end
+      "ownr_drop_gets": begin
+        req(r, REQ_GETS, line);
+        cmd(CMD_DROP, r, 0, line);
+        req(y, REQ_GETS, line);
+        cmd(CMD_EXPECT_STATE, r, 0, line, int'(ST_I));
+        req(r, REQ_GETS, line);
+        expect_row("gets_em_x");
+        expect_row("gets_ownr_s");
+        cmd(CMD_DBG_CHECK);
+      end
+      "ownr_drop_getx": begin
+        req(r, REQ_GETS, line);
+        cmd(CMD_DROP, r, 0, line);
+        req(r, REQ_GETX, line);
+        req(r, REQ_PUTX, line);
+        req(r, REQ_GETS, line);
+        cmd(CMD_DROP, r, 0, line);
+        req(y, REQ_GETS, line);
+        req(r, REQ_GETX, line);
+        expect_row("getx_em_r");
+        expect_row("getx_o_r");
+        cmd(CMD_DBG_CHECK);
+      end
+      "ownr_drop_upg": begin
+        // R listed as owner of an O entry while it holds S (its E went to S by FWD_S), R UPG;
+        // then a dropped owner and an exact sharer's UPG.
+        req(r, REQ_GETS, line);
+        req(y, REQ_GETS, line);
+        cmd(CMD_EXPECT_STATE, r, 0, line, int'(ST_S));
+        req(r, REQ_UPG, line);
+        cmd(CMD_EXPECT_STATE, y, 0, line, int'(ST_I));
+        req(r, REQ_PUTX, line);
+        req(r, REQ_GETS, line);
+        cmd(CMD_DROP, r, 0, line);
+        req(y, REQ_GETS, line);
+        req(y, REQ_UPG, line);
+        expect_row("upg_o_r");
+        expect_row("upg_o_sharer");
+        cmd(CMD_DBG_CHECK);
+      end
+      "stale_owner_fwd_s": begin
+        // Owner downgraded from E by FWD_S is a stale owner for the next forwards.
+        req(r, REQ_GETS, line);
+        req(y, REQ_GETS, line);
+        req(x, REQ_GETS, line);
+        cmd(CMD_EXPECT_STATE, r, 0, line, int'(ST_S));
+        req(3, REQ_GETX, line);
+        expect_row("gets_em_x");
+        expect_row("gets_o_x");
+        expect_row("getx_o_x");
+        cmd(CMD_DBG_CHECK);
+      end
+      "coarse_owner_group": begin
+        // Owner 4 in group 1 with five sharers, so the vector is coarse and covers the owner.
+        line_addr_t lines3[3];
+        for (int v = 0; v < 3; v++) begin
+          lines3[v] = ln(900 + v, 70);
+          req(4, REQ_GETX, lines3[v]);
+          foreach (group_sharers[k]) req(group_sharers[k], REQ_GETS, lines3[v]);
+          cmd(CMD_EXPECT_STATE, 4, 0, lines3[v], int'(ST_O));
+        end
+        req(20, REQ_GETS, lines3[0]);
+        req(20, REQ_UPG, lines3[0]);
+        req(24, REQ_GETX, lines3[1]);
+        req(4, REQ_PUTX, lines3[2]);
+        req(30, REQ_GETX, lines3[2]);
+        expect_row("upg_o_x");
+        expect_row("getx_o_x");
+        expect_row("putx_o_r");
+        cmd(CMD_DBG_CHECK);
+      end
+      "upg_lost_race_coarse": begin
+        // S entry with a coarse vector, a sharer's UPG loses to another sharer's GETX.
+        req(x, REQ_GETX, line);
+        foreach (group_sharers[k]) req(group_sharers[k], REQ_GETS, line);
+        req(x, REQ_PUTX, line);
+        cmd(CMD_REQ, 6, int'(REQ_GETX), line, 1);
+        wait_cycles(2);
+        cmd(CMD_REQ, 5, int'(REQ_UPG), line, 1);
+        quiet_point();
+        expect_row("getx_s");
+        expect_row("upg_em_x");
+        cmd(CMD_DBG_CHECK);
+      end
+      "putx_cross_fwd_s": begin
+        req(r, REQ_GETX, line);
+        cmd(CMD_REQ, y, int'(REQ_GETS), line, 1);
+        wait_cycles(2);
+        cmd(CMD_REQ, r, int'(REQ_PUTX), line, 1);
+        quiet_point();
+        expect_row("gets_em_x");
+        expect_row("putx_o_r");
+        cmd(CMD_DBG_CHECK);
+      end
+      "putx_cross_fwd_x": begin
+        req(r, REQ_GETX, line);
+        cmd(CMD_REQ, x, int'(REQ_GETX), line, 1);
+        wait_cycles(2);
+        cmd(CMD_REQ, r, int'(REQ_PUTX), line, 1);
+        quiet_point();
+        expect_row("getx_em_x");
+        expect_row("putx_em_x");
+        cmd(CMD_DBG_CHECK);
+      end
+      "putx_cross_binv": begin
+        // Every way but L0 held by a completion-wait entry, so the allocation must evict L0,
+        // whose M owner sends PUTX just after the allocation commits.
+        int set;
+        int first;
+        set   = 45;
+        first = NumAgents / 2;
+        req(r, REQ_GETX, ln(1000, set));
+        for (int k = 1; k < SfWays; k++)
+        cmd(CMD_REQ, 2 + k % 4, int'(REQ_GETS), ln(1000 + k, set), 0);
+        quiet_point();
+        for (int k = 1; k < SfWays; k++) begin
+          agent_cfg(first + (k - 1) % (NumAgents / 2), AG_ACK_DELAY, 600);
+          cmd(CMD_REQ, first + (k - 1) % (NumAgents / 2), int'(REQ_GETX), ln(1000 + k, set), 0);
+        end
+        wait_cycles(200);
+        cmd(CMD_REQ, 1, int'(REQ_GETS), ln(1100, set), 0);
+        wait_cycles(6);
+        cmd(CMD_REQ, r, int'(REQ_PUTX), ln(1000, set), 1);
+        quiet_point();
+        expect_row("binv", 1);
+        expect_row("putx_miss", 1);
+        cmd(CMD_DBG_CHECK);
+      end
+      "handoff_deadlock": begin
+        // Every way of one set held by a completion-wait entry, a waiter for each of those lines
+        // (wait queue full), then requests to other lines of the set, then the COMP_ACKs.
+        int set;
+        set = 46;
+        apb_w(RegSnpTimeout, 32'h0000_FFFF);
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, k % NumAgents, int'(REQ_GETS), ln(1200 + k, set), 0);
+        wait_cycles(200);
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, (SfWays + k) % NumAgents, int'(REQ_GETS), ln(1200 + k, set), 0);
+        wait_cycles(20);
+        for (int k = 0; k < 3 * SfWays; k++)
+        cmd(CMD_REQ, k % NumAgents, int'(REQ_GETS), ln(1300 + k, set), 0);
+        quiet_point();
+        expect_row("binv", 3 * SfWays);
+        cmd(CMD_DBG_CHECK);
+      end
+
+      // TIMEOUTS
+      "timeout_fwd", "timeout_inv", "timeout_binv", "timeout_query", "timeout_wb_data",
+      "timeout_comp_ack": begin
+        int d;
+        d = 9;
+        apb_w(RegSnpTimeout, 32'd200);
+        apb_w(RegErrIrqEn, 32'h10);
+        agent_cfg(d, AG_LATE_DELAY, 800);
+        case (test)
+          "timeout_fwd": begin
+            req(d, REQ_GETX, line);
+            agent_cfg(d, AG_MUTE_SNP, 32'h03);
+            req(r, REQ_GETS, line, 0);
+            cmd(CMD_EXPECT_POISON, r, 0, line, 1);
+          end
+          "timeout_inv": begin
+            setup_shared(x, d, line);
+            agent_cfg(d, AG_MUTE_SNP, 32'h04);
+            req(r, REQ_GETX, line, 0);
+          end
+          "timeout_binv": begin
+            for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, d, int'(REQ_GETX), ln(1400 + k, 47), 1);
+            quiet_point();
+            agent_cfg(d, AG_MUTE_SNP, 32'h08);
+            req(r, REQ_GETS, ln(1500, 47), 0);
+          end
+          "timeout_query": begin
+            inject(1, 1);
+            req(x, REQ_GETX, line);
+            poll(RegInjCount, '1, 1, 200);
+            cmd(CMD_UNKNOWN, 0, 0, line);
+            agent_cfg(d, AG_MUTE_SNP, 32'h10);
+            req(r, REQ_GETS, line, 0);
+            cmd(CMD_EXPECT_POISON, r, 0, line, 0);
+            expected_errors |= 1 << ClsSfUe;
+          end
+          "timeout_wb_data": begin
+            req(d, REQ_GETX, line);
+            agent_cfg(d, AG_MUTE_WB, 1);
+            req(d, REQ_PUTX, line);
+          end
+          default: begin
+            agent_cfg(d, AG_MUTE_ACK, 1);
+            req(d, REQ_GETS, line);
+          end
+        endcase
+
+        // the agent is declared failed
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+        poll(RegErrStatus, 32'h10, 32'h10, 100);
+        wait_cycles(3);
+        cmd(CMD_EXPECT_IRQ, 0, 0, '0, 1);
+        apb_r(reg_cap(ClsTimeout, 1), d, 32'h3F);
+        cmd(CMD_MARK_FAILED, d);
+        cmd(CMD_NOTE_REG, 0, 0, '0, 0);
+        script[$].addr = reg_count(ClsTimeout);
+
+        // data the failed agent may hold dirty comes back poisoned
+        case (test)
+          "timeout_fwd": begin
+            req(y, REQ_GETX, line, 0);
+            cmd(CMD_EXPECT_POISON, y, 0, line, 1);
+          end
+          "timeout_binv": begin
+            quiet_point();
+            cmd(CMD_EXPECT_MEM_POISON, 0, 0, '0, 2);
+            expected_errors |= 1 << ClsDatDrop;
+            script.push_back('{kind: CMD_REQ, agent: y, op: int'(REQ_GETS), line: ln(1400, 47),
+                             line2: ln(1401, 47), value: 0, addr: '0, data: '0, mask: '0,
+                             strb: '1, err: 0});
+            quiet_point();
+            cmd(CMD_EXPECT_POISON, y, 0, '0, 3);
+          end
+          "timeout_wb_data", "timeout_comp_ack": begin
+            req(y, REQ_GETS, line, 0);
+            cmd(CMD_EXPECT_POISON, y, 0, line, 1);
+          end
+          default: begin
+            req(y, REQ_GETS, line, 0);
+          end
+        endcase
+
+        // every other request completes and the late answer is dropped
+        for (int k = 0; k < 8; k++)
+        cmd(CMD_REQ, k == d ? 15 : k, int'(REQ_GETX), ln(1600 + k, 48 + k), 1);
+        quiet_point();
+        wait_cycles(900);
+        quiet_point();
+        case (test)
+          "timeout_wb_data": begin
+            apb_cmd(CMD_APB_MIN, reg_count(ClsDatDrop), 1);
+            expected_errors |= 1 << ClsDatDrop;
+          end
+          default: begin
+            apb_cmd(CMD_APB_MIN, reg_count(ClsRspDrop), 1);
+            expected_errors |= 1 << ClsRspDrop;
+          end
+        endcase
+        expected_errors |= 1 << ClsTimeout;
+        cmd(CMD_DBG_CHECK);
+      end
+
+      // REGISTERS
+      "regs_access": begin
+        logic [31:0] hwcfg;
+        logic [31:0] set_mask;
+        logic [31:0] way_mask;
+        logic [11:0] unmapped [14];
+        logic [11:0] zero_regs[15];
+        hwcfg = {1'(LargeBuild), 3'd0, 4'(SetW), 8'(SfWays), 8'(NumTrk), 8'(NumAgents)};
+        set_mask = (32'(1) << SetW) - 1;
+        way_mask = ((32'(1) << WayW) - 1) << 16;
+        unmapped = '{
+            12'h008,
+            12'h00C,
+            12'h038,
+            12'h03C,
+            12'h058,
+            12'h07C,
+            12'h0A4,
+            12'h0C0,
+            12'h0FC,
+            12'h190,
+            12'h1FC,
+            12'h200,
+            12'h800,
+            12'hFFC
+        };
+
+        // reset values, read during the initialization sweep
+        apb_r(RegId, 32'h5746_0100);
+        apb_r(RegHwcfg, hwcfg);
+        apb_r(RegSnpTimeout, 32'h400);
+        zero_regs = '{
+            RegScrubInterval,
+            RegScrubStatus,
+            RegScrubPasses,
+            RegErrStatus,
+            RegErrIrqEn,
+            RegErrOverflow,
+            RegCntClear,
+            RegFailedLo,
+            RegFailedHi,
+            RegDbgCtrl,
+            RegDbgTag,
+            RegDbgState,
+            RegDbgSharers,
+            RegInjCtrl,
+            RegInjCount
+        };
+        foreach (zero_regs[k]) apb_r(zero_regs[k], 0);
+        for (int c = 0; c < 9; c++) begin
+          apb_r(reg_count(c), 0);
+          for (int w = 0; w < 4; w++) apb_r(reg_cap(c, w), 0);
+        end
+        cmd(CMD_APB_IDLE);
+        cmd(CMD_EXPECT_IRQ, 0, 0, '0, 0);
+        wait_cycles(600);
+
+        // read-only registers: PSLVERR on write, nothing changes
+        apb_w(RegId, '1, '1, 1);
+        apb_w(RegHwcfg, '1, '1, 1);
+        apb_w(RegScrubStatus, '1, '1, 1);
+        apb_w(RegScrubPasses, '1, '1, 1);
+        apb_w(RegDbgTag, '1, '1, 1);
+        apb_w(RegDbgState, '1, '1, 1);
+        apb_w(RegDbgSharers, '1, '1, 1);
+        apb_w(RegInjCount, '1, '1, 1);
+        for (int c = 0; c < 9; c++) begin
+          apb_w(reg_count(c), '1, '1, 1);
+          for (int w = 0; w < 4; w++) apb_w(reg_cap(c, w), '1, '1, 1);
+        end
+        apb_r(RegId, 32'h5746_0100);
+        apb_r(RegHwcfg, hwcfg);
+        apb_r(RegScrubPasses, 0);
+        apb_r(reg_count(4), 0);
+        apb_r(reg_cap(4, 2), 0);
+
+        // unmapped offsets
+        foreach (unmapped[k]) begin
+          apb_r(unmapped[k], 0, 0, 1);
+          apb_w(unmapped[k], '1, '1, 1);
+        end
+
+        // read-write fields and PSTRB
+        apb_w(RegSnpTimeout, '1);
+        apb_r(RegSnpTimeout, 32'h0000_FFFF);
+        apb_w(RegSnpTimeout, 32'h1234_5678, 4'b0001);
+        apb_r(RegSnpTimeout, 32'h0000_FF78);
+        apb_w(RegSnpTimeout + 12'h3, 32'h400);
+        apb_r(RegSnpTimeout + 12'h1, 32'h400);
+        apb_w(RegErrIrqEn, '1);
+        apb_r(RegErrIrqEn, 32'h1FF);
+        apb_w(RegErrIrqEn, 0);
+        apb_w(RegScrubInterval, '1);
+        apb_r(RegScrubInterval, '1);
+        apb_w(RegScrubInterval, 0);
+        apb_r(RegScrubInterval, 0);
+        apb_r(RegScrubStatus, 1);
+        apb_w(RegDbgCtrl, 32'h000F_07FF);
+        apb_r(RegDbgCtrl, set_mask | way_mask, 32'h000F_07FF);
+        apb_w(RegDbgCtrl, 0);
+        apb_w(RegInjCtrl, 32'hFFFF_000F);
+        apb_r(RegInjCtrl, 32'hFFFF_000C);
+        apb_w(RegInjCtrl, 32'h0000_0002);
+        apb_r(RegInjCtrl, 32'h0000_0002);
+        apb_w(RegInjCtrl, 32'h0000_0003);
+        apb_r(RegInjCtrl, 32'h0000_0002);
+        apb_w(RegInjCtrl, 0);
+        apb_r(RegInjCtrl, 0);
+
+        // write-only and write-one-to-clear registers accept writes
+        apb_w(RegCntClear, '1);
+        apb_r(RegCntClear, 0);
+        apb_w(RegErrStatus, '1);
+        apb_w(RegErrOverflow, '1);
+        apb_w(RegFailedLo, '1);
+        apb_w(RegFailedHi, '1);
+        apb_r(RegErrStatus, 0);
+        apb_r(RegFailedLo, 0);
+        apb_r(RegFailedHi, 0);
+
+        // two misrouted reads: W1C with PSTRB, overflow, capture, counter clear and irq_o
+        cmd(CMD_APB_IDLE);
+        req(r, REQ_GETS, bad, 0);
+        req(r, REQ_GETX, bad, 0);
+        apb_r(RegErrStatus, 32'h4);
+        apb_r(RegErrOverflow, 32'h4);
+        apb_r(reg_count(ClsReq), 2);
+        apb_r(reg_cap(ClsReq, 0), 32'h0800_0000, 32'hFF00_0000);
+        apb_r(reg_cap(ClsReq, 2), 32'(bad[31:0]));
+        apb_r(reg_cap(ClsReq, 3), 32'(bad[41:32]));
+        cmd(CMD_APB_IDLE);
+        wait_cycles(3);
+        cmd(CMD_EXPECT_IRQ, 0, 0, '0, 0);
+        apb_w(RegErrIrqEn, 32'h4);
+        cmd(CMD_APB_IDLE);
+        wait_cycles(3);
+        cmd(CMD_EXPECT_IRQ, 0, 0, '0, 1);
+        apb_w(RegErrStatus, 32'h4, 4'b0000);
+        cmd(CMD_APB_IDLE);
+        wait_cycles(3);
+        cmd(CMD_EXPECT_IRQ, 0, 0, '0, 1);
+        apb_r(RegErrStatus, 32'h4);
+        apb_w(RegErrStatus, 32'h4, 4'b0001);
+        cmd(CMD_APB_IDLE);
+        wait_cycles(3);
+        cmd(CMD_EXPECT_IRQ, 0, 0, '0, 0);
+        apb_r(RegErrStatus, 0);
+        apb_w(RegErrOverflow, 32'h4);
+        apb_r(RegErrOverflow, 0);
+        apb_w(RegCntClear, 32'h4, 4'b0010);
+        apb_r(reg_count(ClsReq), 2);
+        apb_w(RegCntClear, 32'h4);
+        apb_r(reg_count(ClsReq), 0);
+        apb_r(RegId, 32'h5746_0100, '1, 0, 3'b111);
+        apb_w(RegErrIrqEn, 0);
+        cmd(CMD_APB_IDLE);
+      end
+
+      // FILTER ERRORS
+      "ce_words": begin
+        // One single-bit error on each word, each found by the next request to the set.
+        for (int w = 0; w < 3; w++) begin
+          inject(w, 0);
+          req(x, REQ_GETS, ln(1700 + w, 80 + w));
+          poll(RegInjCount, '1, w + 1, 200);
+          apb_r(RegInjCtrl, 0, 32'h30);
+          req(y, REQ_GETS, ln(1700 + w, 80 + w));
+          apb_r(reg_count(ClsSfCe), w + 1);
+        end
+        apb_r(reg_cap(ClsSfCe, 0), 32'(80), 32'h0003_07FF);
+        apb_r(RegErrOverflow, 32'h1);
+        apb_r(reg_count(ClsSfUe), 0);
+        expected_errors = 1 << ClsSfCe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "ue_state_m_line", "ue_state_scrub": begin
+        // Double-bit error on the state word of the entry of a Modified line.
+        inject(1, 1);
+        req(x, REQ_GETX, line);
+        poll(RegInjCount, '1, 1, 200);
+        cmd(CMD_UNKNOWN, 0, 0, line);
+        cmd(CMD_EXPECT_STATE, x, 0, line, int'(ST_M));
+        if (test == "ue_state_scrub") begin
+          apb_w(RegScrubInterval, 2);
+          poll(RegScrubPasses, '1, 2, 12000);
+          apb_w(RegScrubInterval, 0);
+          apb_r(reg_count(ClsSfUe), 1);
+          quiet_point();
+          cmd(CMD_EXPECT_RECOVERED, 0, 0, line);
+        end
+        req(r, REQ_GETS, line);
+        cmd(CMD_EXPECT_STATE, x, 0, line, int'(ST_O));
+        cmd(CMD_EXPECT_POISON, r, 0, line, 0);
+        apb_r(reg_count(ClsSfUe), 1);
+        apb_r(reg_cap(ClsSfUe, 0), 32'h0001_0000 | 32'(17), 32'h0003_07FF);
+        expect_row("gets_em_x");
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "ue_tag_one": begin
+        // Double-bit error on one tag word: rebuilt from the parity word, no QUERY.
+        inject(0, 1);
+        req(x, REQ_GETX, line);
+        poll(RegInjCount, '1, 1, 200);
+        cmd(CMD_DAMAGE);
+        req(r, REQ_GETS, line);
+        apb_r(reg_count(ClsSfUe), 1);
+        apb_r(reg_cap(ClsSfUe, 0), 32'(17), 32'h0003_07FF);
+        expect_row("gets_em_x");
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "ue_tag_two": begin
+        // Two tag words of one set damaged by back-to-back writes to the set, then requests
+        // that miss in it must broadcast.
+        cmd(CMD_DAMAGE);
+        req(x, REQ_GETX, ln(1800, 90));
+        apb_w(RegInjCtrl, (32'd1 << 16) | InjRepeat | InjDouble | InjArm);
+        cmd(CMD_REQ, y, int'(REQ_GETX), ln(1801, 90), 1);
+        cmd(CMD_REQ, r, int'(REQ_GETX), ln(1802, 90), 1);
+        wait_cycles(40);
+        apb_w(RegInjCtrl, 0);
+        quiet_point();
+        cmd(CMD_NOTE_REG);
+        script[$].addr = RegInjCount;
+        cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+        cmd(CMD_NOTE_REG);
+        script[$].addr = reg_count(ClsSfUe);
+        cmd(CMD_EXPECT_LOST, 0, 0, ln(1800, 90));
+        req(3, REQ_GETS, ln(1800, 90));
+        req(3, REQ_GETS, ln(1801, 90));
+        req(3, REQ_GETS, ln(1802, 90));
+        req(3, REQ_GETS, ln(1803, 90));
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "smoke", "random", "random_bp", "random_init", "hot_lines", "set_conflict", "reset_mid",
+      "reset_first_access": begin
         for (int a = 0; a < NumAgents; a++) agents[a].directed = 0;
         lines.build(rng, cfg.num_lines, cfg.num_sets);
         cmd(CMD_RANDOM);
         cmd(CMD_QUIET);
+        cmd(CMD_DBG_CHECK);
       end
       "throughput": begin
         for (int a = 0; a < NumAgents; a++) agents[a].directed = 0;
         lines.build(rng, 1, cfg.num_sets);
         cmd(CMD_THROUGHPUT);
         cmd(CMD_QUIET);
+        if (cfg.dbg_check) cmd(CMD_DBG_CHECK);
+      end
+      "err_rate": begin
+        for (int a = 0; a < NumAgents; a++) agents[a].directed = 0;
+        lines.build(rng, 1, cfg.num_sets);
+        cmd(CMD_THROUGHPUT, 0, 0, '0, 2);
+        cmd(CMD_THROUGHPUT, 0, 0, '0, 1);
+        cmd(CMD_TPUT_COMPARE);
+        cmd(CMD_QUIET);
+        apb_cmd(CMD_APB_MIN, RegInjCount, 0, '1, '1, 0, 1);
+        if (cfg.inj_check_period) apb_cmd(CMD_APB_MIN, RegInjCount, 0, '1, '1, 0, 2);
+        apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 1);
+        cmd(CMD_NOTE_REG);
+        script[$].addr = RegInjCount;
+        cmd(CMD_NOTE_REG);
+        script[$].addr = reg_count(ClsSfUe);
+        cmd(CMD_DBG_CHECK);
+        expected_errors = 1 << ClsSfUe;
       end
       default: return 0;
     endcase
@@ -429,7 +1187,12 @@ class wf_tb_env;
       c = script[0];
       case (c.kind)
         CMD_REQ: begin
-          if (!agents[c.agent].issue_raw(3'(c.op), c.line, 0, c.value != 0))
+          line_addr_t line;
+          line = c.line;
+          // line2 is the alternative when line was the last back-invalidated one
+          if (c.line2 != '0 && mon.last_binv_valid && mon.last_binv_line == line) line = c.line2;
+          chosen_line = line;
+          if (!agents[c.agent].issue_raw(3'(c.op), line, 0, c.value != 0))
             tb_error(now, $sformatf("script request of agent %0d refused", c.agent));
         end
         CMD_DROP: agents[c.agent].set_state(c.line, ST_I);
@@ -467,18 +1230,55 @@ class wf_tb_env;
           traffic(0);
         end
         CMD_THROUGHPUT: begin
-          if (traffic_started == 0) begin
-            traffic_started = 1;
-            traffic(1);
+          // value bit 0 injects errors during the window, bit 1 keeps the traffic going after it
+          if (tput_begin < 0) begin
+            tput_begin = now + (tput_rates.size() == 0 ? cfg.tput_warm : 1000);
+            if (traffic_started == 0) begin
+              traffic_started = 1;
+              traffic(1);
+            end
+            if (c.value[0]) begin
+              ref_recovery_any(1);
+              inj_word = 1;
+              apb.write(RegInjCtrl,
+                        (cfg.inj_period << 16) | InjRepeat | InjDouble | InjArm | inj_word);
+              inj_next = tput_begin + cfg.tput_window / 2;
+            end
           end
-          if (now == cfg.tput_warm) begin
-            tput_lines = mon.lines_done;
+          if (now == tput_begin) tput_lines = mon.lines_done;
+          // Switch to the tag word halfway; WORD is taken when the next request is raised.
+          if (c.value[0] && now == inj_next) begin
+            inj_word = 0;
+            apb.write(RegInjCtrl,
+                      (cfg.inj_period << 16) | InjRepeat | InjDouble | InjArm | inj_word);
           end
-          if (now < cfg.tput_warm + cfg.tput_window) return;
-          traffic(0);
-          report_throughput();
+          if (now < tput_begin + cfg.tput_window) return;
+          if (c.value[0]) apb.write(RegInjCtrl, '0);
+          report_throughput(c.value[0]);
+          tput_begin = -1;
+          if (!c.value[1]) traffic(0);
+        end
+        CMD_TPUT_COMPARE: begin
+          if (tput_rates.size() < 2) begin
+            tb_error(now, "throughput comparison without two measured windows");
+          end else begin
+            notes.push_back($sformatf(
+                            "throughput clean %0.3f, with errors %0.3f lines per cycle (%0.1f%%)",
+                            tput_rates[0],
+                            tput_rates[1],
+                            100.0 * tput_rates[1] / tput_rates[0]
+                            ));
+            if (tput_rates[1] * 100.0 < tput_rates[0] * real'(cfg.min_err_pct))
+              tb_error(now, $sformatf(
+                       "throughput with errors %0.3f is below %0d%% of the clean %0.3f",
+                       tput_rates[1],
+                       cfg.min_err_pct,
+                       tput_rates[0]
+                       ));
+          end
         end
         CMD_EXPECT_POISON: begin
+          if (c.value[1]) c.line = chosen_line;
           if (agents[c.agent].state_of(c.line) == ST_I)
             tb_error(now, $sformatf("agent %0d lost line %h", c.agent, c.line));
           else if (agents[c.agent].copies[c.line].poison != c.value[0])
@@ -488,6 +1288,94 @@ class wf_tb_env;
                      c.line,
                      agents[c.agent].copies[c.line].poison,
                      c.value
+                     ));
+        end
+        CMD_APB_WRITE: apb.write(c.addr, c.data, c.strb, c.err);
+        CMD_APB_READ: apb.read_check(c.addr, c.data, c.mask, c.err, 3'(c.value));
+        CMD_APB_IDLE: if (!apb.idle()) return;
+        CMD_APB_MIN, CMD_NOTE_REG, CMD_POLL: begin
+          if (!poll_issued) begin
+            if (poll_count == 0) poll_start = now;
+            apb.read(c.addr);
+            poll_issued = 1;
+            return;
+          end
+          if (!apb.idle()) return;
+          poll_issued = 0;
+          // value 1: at least one injection per 1,000 requests of the last window
+          if (c.kind == CMD_APB_MIN && c.value == 1) c.data = tput_window_lines / 1000;
+          // value 2: one injection per PERIOD cycles of the last window
+          if (c.kind == CMD_APB_MIN && c.value == 2) c.data = cfg.tput_window / cfg.inj_period;
+          if (c.kind == CMD_APB_MIN && apb.rdata < c.data)
+            tb_error(now, $sformatf(
+                     "register %h reads %0d, expected at least %0d", c.addr, apb.rdata, c.data));
+          if (c.kind == CMD_NOTE_REG)
+            notes.push_back($sformatf("register %h reads %h", c.addr, apb.rdata));
+          if (c.kind == CMD_POLL && (apb.rdata & c.mask) != c.data) begin
+            poll_count++;
+            if (now - poll_start < c.value) return;
+            tb_error(now, $sformatf(
+                     "register %h reads %h after %0d cycles, expected %h under mask %h",
+                     c.addr,
+                     apb.rdata,
+                     now - poll_start,
+                     c.data,
+                     c.mask
+                     ));
+          end
+          poll_count = 0;
+        end
+        CMD_AGENT: begin
+          wf_tb_agent ag;
+          ag = agents[c.agent];
+          case (agent_field_e'(c.op))
+            AG_ACK_DELAY: ag.ack_delay = c.value;
+            AG_SNP_DELAY: begin
+              ag.snp_delay = c.value;
+              ag.snp_delay_ops = c.line[7:0];
+            end
+            AG_MUTE_SNP: ag.mute_snp = 8'(c.value);
+            AG_MUTE_WB: ag.mute_wb = c.value[0];
+            AG_MUTE_ACK: ag.mute_ack = c.value[0];
+            AG_LATE_DELAY: ag.late_delay = c.value;
+            default: ;
+          endcase
+        end
+        CMD_UNKNOWN: ref_sf_unknown(longint'(c.line));
+        CMD_EXPECT_MEM_POISON: begin
+          if (c.value[1]) c.line = mon.last_binv_line;
+          if (!(mem.poisoned.exists(c.line) && mem.poisoned[c.line]))
+            tb_error(now, $sformatf("memory holds line %h without poison", c.line));
+        end
+        CMD_EXPECT_LOST:
+        if (ref_lost_count(longint'(c.line)) == 0)
+          tb_error(now, $sformatf(
+                   "no LOST way in the set of line %h, the broadcast path was not reached", c.line
+                   ));
+        CMD_EXPECT_RECOVERED:
+        if (ref_line_unknown(longint'(c.line)) != 0)
+          tb_error(now, $sformatf("entry of line %h was not rebuilt", c.line));
+        CMD_DAMAGE: ref_damage_injected();
+        CMD_RECOVERY_ANY: ref_recovery_any(c.value);
+        CMD_DBG_CHECK: if (!dbg_step(c.value[0])) return;
+        CMD_EXPECT_IRQ:
+        if (last_irq !== c.value[0])
+          tb_error(now, $sformatf("irq_o is %b, expected %b", last_irq, c.value[0]));
+        CMD_WAIT_AGENT: if (agents[c.agent].pend.num() != 0) return;
+        CMD_MARK_FAILED: begin
+          agents[c.agent].hw_failed = 1;
+          expected_failed[c.agent]  = 1'b1;
+        end
+        CMD_EXPECT_STATE: begin
+          if (agents[c.agent].state_of(c.line) != agent_state_e'(c.value))
+            tb_error(now, $sformatf(
+                     "agent %0d holds line %h in %s, expected %s",
+                     c.agent,
+                     c.line,
+                     agents[c.agent].state_of(
+                         c.line
+                     ).name(),
+                     agent_state_e'(c.value)
                      ));
         end
         CMD_LATENCY_AR: check_latency("filter miss to ARVALID", mon.last_req_ar);
@@ -505,6 +1393,79 @@ class wf_tb_env;
       endcase
       void'(script.pop_front());
     end
+  endfunction
+
+  // DEBUG WINDOW WALK
+  // Reads every way of every set that the model has a line in, and hands each set to the model.
+  function bit dbg_step(bit sync);
+    logic [31:0] tag;
+    logic [31:0] state;
+    logic [31:0] sharers;
+    int          set;
+    case (dbg_phase)
+      0: begin
+        dbg_sets  = ref_dbg_begin();
+        dbg_index = 0;
+        dbg_way   = 0;
+        dbg_phase = 1;
+        return 0;
+      end
+      1: begin
+        if (dbg_index >= dbg_sets) begin
+          notes.push_back($sformatf(
+                          "debug window: %0d entries of %0d sets read, %0d mismatches",
+                          dbg_entries,
+                          dbg_sets,
+                          dbg_mismatches
+                          ));
+          dbg_phase = 0;
+          return 1;
+        end
+        set = ref_dbg_set(dbg_index);
+        apb.write(RegDbgCtrl, 32'h8000_0000 | (32'(dbg_way) << 16) | 32'(set));
+        apb.read(RegDbgCtrl);
+        dbg_polls = 0;
+        dbg_phase = 2;
+        return 0;
+      end
+      2: begin
+        if (!apb.idle()) return 0;
+        if (apb.rdata[29] || !apb.rdata[30]) begin
+          dbg_polls++;
+          if (dbg_polls > 100) begin
+            tb_error(
+                now, $sformatf(
+                "debug read of set %0d way %0d never completed", ref_dbg_set(dbg_index), dbg_way));
+            dbg_phase = 0;
+            return 1;
+          end
+          apb.read(RegDbgCtrl);
+          return 0;
+        end
+        apb.read(RegDbgTag);
+        apb.read(RegDbgState);
+        apb.read(RegDbgSharers);
+        dbg_phase = 3;
+        return 0;
+      end
+      default: begin
+        if (!apb.idle()) return 0;
+        tag = apb.results[int'(RegDbgTag)];
+        state = apb.results[int'(RegDbgState)];
+        sharers = apb.results[int'(RegDbgSharers)];
+        ref_dbg_way(dbg_way, int'(tag[28]), int'(tag[29]), longint'(tag[TagW-1:0]),
+                    int'(state[1:0]), int'(state[13:8]), int'(sharers[28:0]), int'(tag[30]));
+        dbg_entries++;
+        dbg_way++;
+        if (dbg_way == SfWays) begin
+          dbg_mismatches += ref_dbg_check_set(now, ref_dbg_set(dbg_index), int'(sync));
+          dbg_index++;
+          dbg_way = 0;
+        end
+        dbg_phase = 1;
+        return 0;
+      end
+    endcase
   endfunction
 
   function void check_regs();
@@ -536,7 +1497,7 @@ class wf_tb_env;
     if (apb.results['h020] !== expected_errors)
       tb_error(now, $sformatf(
                "ERR_STATUS reads %h, expected %h", apb.results['h020], expected_errors));
-    if (apb.results['h030] !== 0 || apb.results['h034] !== 0)
+    if ({apb.results['h034], apb.results['h030]} !== expected_failed)
       tb_error(now, $sformatf(
                "failed agents %h_%h, timeouts %0d, first timeout agent/index %h line[31:0] %h",
                apb.results['h034],
@@ -558,16 +1519,19 @@ class wf_tb_env;
     if (cycles > 6) tb_error(now, $sformatf("latency %s is %0d cycles, more than 6", what, cycles));
   endfunction
 
-  function void report_throughput();
+  function void report_throughput(bit with_errors = 0);
     real rate;
-    rate = real'(mon.lines_done - tput_lines) / real'(cfg.tput_window);
+    tput_window_lines = mon.lines_done - tput_lines;
+    rate = real'(tput_window_lines) / real'(cfg.tput_window);
+    tput_rates.push_back(rate);
     notes.push_back($sformatf(
-                    "throughput %0.3f lines per cycle over %0d cycles (%0d agents)",
+                    "throughput %0.3f lines per cycle over %0d cycles (%0d agents)%s",
                     rate,
                     cfg.tput_window,
-                    cfg.active_agents
+                    cfg.active_agents,
+                    with_errors ? " with injected filter errors" : ""
                     ));
-    if (cfg.min_tput_permille != 0 && rate * 1000.0 < real'(cfg.min_tput_permille))
+    if (!with_errors && cfg.min_tput_permille != 0 && rate * 1000.0 < real'(cfg.min_tput_permille))
       tb_error(now, $sformatf(
                "throughput %0.3f below %0.3f", rate, real'(cfg.min_tput_permille) / 1000.0));
   endfunction
@@ -584,6 +1548,7 @@ class wf_tb_env;
   endfunction
 
   function void after_reset();
+    if (cfg.test == "reset_first_access") apb.write(RegSnpTimeout, 32'h0000_0777);
     apb.read('0);
     apb.read('0);
     if (reset_done_mid) begin
@@ -624,6 +1589,7 @@ class wf_tb_env;
     end
 
     mon.check_known(o);
+    last_irq = o.irq;
     outputs_busy = o.snp_valid || o.rsp_out_valid || o.dat_out_valid || o.arvalid || o.awvalid ||
         o.wvalid;
     mon.outputs(o);
@@ -663,8 +1629,10 @@ class wf_tb_env;
       n.rst_n = 1'b0;
       phase = PH_RESET;
       script.delete();
+      if (cfg.test == "reset_first_access") apb_r(RegSnpTimeout, 32'h0000_0777);
       cmd(CMD_RANDOM);
       cmd(CMD_QUIET);
+      cmd(CMD_DBG_CHECK);
       cmd(CMD_REGS);
     end
     if (phase == PH_DRAIN) phase = PH_DONE;

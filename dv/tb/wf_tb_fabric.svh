@@ -169,6 +169,10 @@ class wf_tb_fabric;
       else snp_home_credits--;
       copies = 0;
       for (int a = 0; a < NumAgents; a++)
+      if (o.snp.dest[a] && agents[a].hw_failed)
+        tb_error(now, $sformatf(
+                 "snoop op %0d sent to agent %0d after the home declared it failed", o.snp.op, a));
+      for (int a = 0; a < NumAgents; a++)
       if (o.snp.dest[a]) begin
         copies++;
         snp_q.push_back('{due: due(), agent: a, slot: next_slot, flit: o.snp});

@@ -13,6 +13,10 @@ class wf_tb_monitor;
   // THROUGHPUT
   int unsigned lines_done;
 
+  // LAST BACK-INVALIDATION
+  bit          last_binv_valid;
+  line_addr_t  last_binv_line;
+
   function new(wf_tb_cfg cfg);
     this.cfg = cfg;
     slice = slice_id_t'(cfg.slice);
@@ -25,6 +29,8 @@ class wf_tb_monitor;
     last_req_snp = -1;
     first_req = -1;
     lines_done = 0;
+    last_binv_valid = 0;
+    last_binv_line = '0;
   endfunction
 
   function void check_known(const ref dut_out_t o);
@@ -77,6 +83,10 @@ class wf_tb_monitor;
   function void outputs(const ref dut_out_t o);
     if (o.snp_valid) begin
       if (last_req >= 0 && last_req_snp < 0) last_req_snp = now;
+      if (o.snp.op == SNP_BINV) begin
+        last_binv_valid = 1;
+        last_binv_line  = o.snp.addr;
+      end
       ref_port_snp(now, int'(o.snp.op), longint'(o.snp.dest), int'(o.snp.req_agent),
                    int'(o.snp.req_txn), int'(o.snp.htag), longint'(o.snp.addr));
     end

@@ -116,6 +116,32 @@ package wf_tb_pkg;
     int data_valid,
     longint token
   );
+  import "DPI-C" function void ref_agent_dead(
+    longint cycle,
+    int agent
+  );
+  import "DPI-C" function void ref_sf_unknown(longint line);
+  import "DPI-C" function void ref_damage_injected();
+  import "DPI-C" function int ref_line_unknown(longint line);
+  import "DPI-C" function int ref_lost_count(longint line);
+  import "DPI-C" function void ref_recovery_any(int on);
+  import "DPI-C" function int ref_dbg_begin();
+  import "DPI-C" function int ref_dbg_set(int i);
+  import "DPI-C" function void ref_dbg_way(
+    int way,
+    int valid,
+    int lost,
+    longint tag,
+    int state,
+    int owner,
+    int sharers,
+    int uncorr
+  );
+  import "DPI-C" function int ref_dbg_check_set(
+    longint cycle,
+    int set,
+    int sync
+  );
   import "DPI-C" function void ref_final_check(
     longint cycle,
     int quiet
