@@ -1,7 +1,7 @@
 TOP ?= wf_home_node
 BUILDS := small large
 BUILD_DIR := build
-SIM ?= verilator
+SIM ?= poppy
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 1800
 
