@@ -144,3 +144,34 @@ Findings
      - The DRAM controller's AXI port must be reset with the slice or drained before reset; the
        specification states it and the testbench resets its memory model with the slice.
      - top-level reset test
+   * - 18
+     - Pipeline model: a request enters the wait queue in the cycle its line's last holder retires
+       and is left waiting behind a holder that no longer exists.
+     - hang
+     - A line being released no longer matches in the CAM, so the request is admitted as a new
+       holder once a tracker is free.
+     - ``make model`` (pipeline model); random top-level tests with hot lines
+   * - 19
+     - Pipeline model: a victim is committed in the same cycle that a request for the victim's
+       line passes the CAM; the request runs beside the back-invalidation.
+     - data corruption
+     - The victim is also matched against the allocation of that same cycle.
+     - ``make model`` (pipeline model); ``top_victim_race`` where listed in the tests
+   * - 20
+     - Pipeline model: an op finds no free way in the cycle the holders of its set retire, and then
+       waits for a retirement that has already happened.
+     - hang
+     - Retirements seen while an op is in the pipeline wake it as soon as its result is back.
+     - ``make model`` (pipeline model); ``top_set_conflict``
+   * - 21
+     - Pipeline model: an op caught by the victim race parks after the back-invalidation of its
+       line has already retired.
+     - hang
+     - The parked op replays at once when its back-invalidation tracker is no longer busy.
+     - ``make model`` (pipeline model); ``top_set_conflict``
+   * - 22
+     - Pipeline model: back-invalidation trackers, and writebacks that emptied their way, kept the
+       way in the CAM; after hand-off to waiters the stale ways blocked every way of the set.
+     - hang
+     - The CAM records a holder's way only while its line is resident in it.
+     - ``make model`` (pipeline model); pipeline unit test of the result's way-valid flag
