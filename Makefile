@@ -150,6 +150,15 @@ $(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
 	[ $$result = PASS ] || note="$$note, exit $$status, see $$log"; \
 	echo "$$result $* ($$note)" > $@
 
+# TARGETS OF THE REQUIREMENTS
+# Latency, large-build throughput and throughput with injected errors, each failing below its target.
+.PHONY: perf
+perf:
+	@$(MAKE) --no-print-directory test TEST_LISTS=dv/perf.txt KNOWN_ISSUES=/dev/null; \
+	status=$$?; \
+	grep -h -E 'latency|throughput' $(SIM_DIR)/logs/perf_*.log | grep -v -E '^(PASS|FAIL)'; \
+	exit $$status
+
 # MUTANTS
 .PHONY: mutants
 mutants:
