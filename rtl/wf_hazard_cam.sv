@@ -16,6 +16,8 @@ module wf_hazard_cam
     input  logic                                         alloc_valid_i,
     input  alloc_kind_e                                  alloc_kind_i,
     input  trk_t                                         alloc_trk_i,
+    input  trk_mask_t                                    alloc_slot_i,       // alloc_trk_i, one-hot
+    input  logic                                         alloc_spec_i,       // alloc_slot_i is free
     input  local_addr_t                                  alloc_line_i,
     input  set_t                                         alloc_set_i,
     input  way_t                                         alloc_way_i,
@@ -45,7 +47,11 @@ module wf_hazard_cam
     // held ways
     input  set_t                                         held_set_i,
     output way_mask_t                                    held_ways_o,
-    output logic        [NumHomeIdx-1:0]                 holder_waiter_o
+    output logic        [NumHomeIdx-1:0]                 holder_waiter_o,
+    // slot updates for the wait queue
+    output logic        [           1:0]                 move_o,
+    output trk_t        [           1:0]                 move_trk_o,
+    output logic        [           1:0][       CwW-1:0] move_cw_o
 );
 
   function automatic home_idx_t trk_slot(trk_t trk);
@@ -73,6 +79,9 @@ module wf_hazard_cam
 
   logic [NumHomeIdx-1:0] released;
   logic [NumHomeIdx-1:0] cleared;
+  logic [1:0] move_pend_q;
+  trk_t [1:0] move_trk_q;
+  logic [1:0][CwW-1:0] move_cw_q;
   logic res_done;
   logic alloc_write;
 
@@ -90,8 +99,8 @@ module wf_hazard_cam
     end
     cleared = released;
     for (int unsigned k = 0; k < 2; k++) begin
-      if (move_valid_i[k]) begin
-        cleared[trk_slot(move_trk_i[k])] = 1'b1;
+      if (move_pend_q[k]) begin
+        cleared[trk_slot(move_trk_q[k])] = 1'b1;
       end
     end
   end
@@ -105,11 +114,27 @@ module wf_hazard_cam
     end
   end
 
-  assign rel_line_o = line_q[rel_idx_i];
-  assign rel_set_o = set_q[rel_idx_i];
-  assign rel_way_o = way_q[rel_idx_i];
-  assign rel_way_valid_o = way_valid_q[rel_idx_i];
+  // RELEASED SLOT READ
+  // The index is decoded over the slots that exist, so no read passes the end of the arrays.
+  always_comb begin
+    rel_line_o      = '0;
+    rel_set_o       = '0;
+    rel_way_o       = '0;
+    rel_way_valid_o = 1'b0;
+    for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+      if (rel_idx_i == home_idx_t'(s)) begin
+        rel_line_o      = rel_line_o | line_q[s];
+        rel_set_o       = rel_set_o | set_q[s];
+        rel_way_o       = rel_way_o | way_q[s];
+        rel_way_valid_o = rel_way_valid_o | way_valid_q[s];
+      end
+    end
+  end
+
   assign holder_waiter_o = waiter_q & valid_q;
+  assign move_o = move_pend_q;
+  assign move_trk_o = move_trk_q;
+  assign move_cw_o = move_cw_q;
 
   // HELD WAYS
   always_comb begin
@@ -147,27 +172,35 @@ module wf_hazard_cam
     end
 
     for (int unsigned k = 0; k < 2; k++) begin
-      if (move_valid_i[k]) begin
-        valid_d[cw_slot(move_cw_i[k])] = 1'b1;
-        binv_d[cw_slot(move_cw_i[k])] = 1'b0;
-        waiter_d[cw_slot(move_cw_i[k])] = waiter_q[trk_slot(move_trk_i[k])] |
-            waiter_set_i[trk_slot(move_trk_i[k])];
-        line_d[cw_slot(move_cw_i[k])] = line_q[trk_slot(move_trk_i[k])];
-        set_d[cw_slot(move_cw_i[k])] = set_q[trk_slot(move_trk_i[k])];
-        way_d[cw_slot(move_cw_i[k])] = way_q[trk_slot(move_trk_i[k])];
-        way_valid_d[cw_slot(move_cw_i[k])] = way_valid_q[trk_slot(move_trk_i[k])];
+      if (move_pend_q[k]) begin
+        valid_d[cw_slot(move_cw_q[k])] = 1'b1;
+        binv_d[cw_slot(move_cw_q[k])] = 1'b0;
+        waiter_d[cw_slot(move_cw_q[k])] = waiter_q[trk_slot(move_trk_q[k])] |
+            waiter_set_i[trk_slot(move_trk_q[k])];
+        line_d[cw_slot(move_cw_q[k])] = line_q[trk_slot(move_trk_q[k])];
+        set_d[cw_slot(move_cw_q[k])] = set_q[trk_slot(move_trk_q[k])];
+        way_d[cw_slot(move_cw_q[k])] = way_q[trk_slot(move_trk_q[k])];
+        way_valid_d[cw_slot(move_cw_q[k])] = way_valid_q[trk_slot(move_trk_q[k])];
       end
     end
 
     // A line taken by hand-off may still have waiters behind it, so its waiter flag is set.
-    if (alloc_write) begin
-      valid_d[trk_slot(alloc_trk_i)]     = 1'b1;
-      binv_d[trk_slot(alloc_trk_i)]      = 1'b0;
-      waiter_d[trk_slot(alloc_trk_i)]    = alloc_kind_i == ALLOC_HANDOFF;
-      line_d[trk_slot(alloc_trk_i)]      = alloc_line_i;
-      set_d[trk_slot(alloc_trk_i)]       = alloc_set_i;
-      way_d[trk_slot(alloc_trk_i)]       = alloc_way_i;
-      way_valid_d[trk_slot(alloc_trk_i)] = alloc_way_valid_i;
+    // The slot is written through the one-hot select, which avoids decoding the index. Its
+    // line, set and way are written whenever the selected slot is free (or is the releasing
+    // slot, which gets its own values back), so the wide write does not wait for the
+    // admission or hand-off decision. A slot not taken stays invalid.
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (alloc_spec_i && alloc_slot_i[t]) begin
+        line_d[t] = alloc_line_i;
+        set_d[t]  = alloc_set_i;
+        way_d[t]  = alloc_way_i;
+      end
+      if (alloc_write && alloc_slot_i[t]) begin
+        valid_d[t]     = 1'b1;
+        binv_d[t]      = 1'b0;
+        waiter_d[t]    = alloc_kind_i == ALLOC_HANDOFF;
+        way_valid_d[t] = alloc_way_valid_i;
+      end
     end
   end
 
@@ -182,6 +215,22 @@ module wf_hazard_cam
       way_valid_q <= way_valid_d;
       binv_q      <= binv_d;
       waiter_q    <= waiter_d;
+    end
+  end
+
+  // MOVES
+  // A move is applied one cycle after move_valid_i, from registers. Meanwhile the tracker slot
+  // keeps matching for the completion-wait entry, which only waits for COMP_ACK then, and a
+  // tracker freed by the move may take its slot again in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_pend_q <= '0;
+      move_trk_q  <= '0;
+      move_cw_q   <= '0;
+    end else begin
+      move_pend_q <= move_valid_i;
+      move_trk_q  <= move_trk_i;
+      move_cw_q   <= move_cw_i;
     end
   end
 
@@ -211,11 +260,22 @@ module wf_hazard_cam
       a_alloc_dup_line,
       alloc_write && alloc_dup_line && !(res_valid_i && res_i.binv_valid && res_i.binv_addr == alloc_line_i))
   `WF_ASSERT_NEVER(a_alloc_busy_slot, alloc_write && alloc_busy_slot)
+  `WF_ASSERT_NEVER(a_alloc_slot, alloc_write && alloc_slot_i != (trk_mask_t'(1) << alloc_trk_i))
+  `WF_ASSERT_NEVER(a_alloc_spec, alloc_write && !alloc_spec_i)
+  `WF_ASSERT_NEVER(
+      a_spec_busy_slot,
+      alloc_spec_i && (alloc_slot_i & valid_q[NumTrk-1:0] & ~cleared[NumTrk-1:0]) != '0)
   `WF_ASSERT_NEVER(a_binv_busy_slot, res_valid_i && res_i.binv_valid && valid_q[trk_slot(
                    res_i.binv_trk)] && !cleared[trk_slot(res_i.binv_trk)])
   `WF_ASSERT_NEVER(a_move_to_busy, move_valid_i[0] && valid_q[cw_slot(move_cw_i[0])])
   `WF_ASSERT_NEVER(a_move_to_busy1, move_valid_i[1] && valid_q[cw_slot(move_cw_i[1])])
   `WF_ASSERT_NEVER(a_move_same_cw, move_valid_i == 2'b11 && move_cw_i[0] == move_cw_i[1])
+  `WF_ASSERT_NEVER(a_move_pend_to_busy, (move_pend_q[0] && valid_q[cw_slot(move_cw_q[0]
+                   )]) || (move_pend_q[1] && valid_q[cw_slot(move_cw_q[1])]))
+  `WF_ASSERT_NEVER(a_move_pend_lost, (move_pend_q[0] && !valid_q[trk_slot(move_trk_q[0]
+                   )]) || (move_pend_q[1] && !valid_q[trk_slot(move_trk_q[1])]))
+  `WF_ASSERT_NEVER(a_move_pend_released, (move_pend_q[0] && released[trk_slot(move_trk_q[0]
+                   )]) || (move_pend_q[1] && released[trk_slot(move_trk_q[1])]))
   `WF_ASSERT_NEVER(a_move_from_empty, (move_valid_i[0] && !valid_q[trk_slot(move_trk_i[0]
                    )]) || (move_valid_i[1] && !valid_q[trk_slot(move_trk_i[1])]))
 `endif

@@ -22,17 +22,28 @@ module wf_req_fifo
 );
 
   req_flit_t [Depth-1:0] mem_q;
+  req_flit_t head_q;
   logic [PtrW-1:0] wr_ptr_q;
   logic [PtrW-1:0] rd_ptr_q;
   logic [CntW-1:0] count_q;
+  logic [PtrW-1:0] next_ptr;
+  logic head_load;
+  logic head_from_push;
 
   function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
 
   assign valid_o = count_q != '0;
-  assign full_o  = count_q == CntW'(Depth);
-  assign head_o  = mem_q[rd_ptr_q];
+  assign full_o = count_q == CntW'(Depth);
+  assign head_o = head_q;
+
+  // HEAD REGISTER
+  // The head is kept in its own register so the admission logic sees a flop, not the read
+  // mux. A push into an empty FIFO, or into one whose last entry leaves, loads it directly.
+  assign next_ptr = ptr_inc(rd_ptr_q);
+  assign head_from_push = (count_q == '0) || (count_q == CntW'(1) && pop_i);
+  assign head_load = head_from_push ? push_i : pop_i;
 
   // POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -62,9 +73,16 @@ module wf_req_fifo
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head_q <= head_from_push ? push_data_i : mem_q[next_ptr];
+    end
+  end
+
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_overflow, push_i && full_o)
   `WF_ASSERT_NEVER(a_underflow, pop_i && !valid_o)
   `WF_ASSERT(a_count_range, count_q <= CntW'(Depth))
+  `WF_ASSERT(a_head_copy, valid_o |-> head_q == mem_q[rd_ptr_q])
 
 endmodule

@@ -159,6 +159,13 @@ module wf_req_ingress
 
   // HAZARD CAM AND WAIT QUEUE
   local_addr_t [CamLookups-1:0] head_line;
+  local_addr_t alloc_line;
+  logic [1:0] cam_move;
+  trk_t [1:0] cam_move_trk;
+  logic [1:0][CwW-1:0] cam_move_cw;
+  logic [WaitDepth-1:0] wq_rel_same;
+  trk_mask_t alloc_slot;
+  logic alloc_spec;
   logic [CamLookups-1:0][NumHomeIdx-1:0] cam_match;
   local_addr_t rel_line;
   set_t rel_set;
@@ -176,7 +183,7 @@ module wf_req_ingress
   logic wq_full;
   logic wq_push;
   logic wq_remove;
-  logic [WqIdxW-1:0] wq_remove_idx;
+  logic [WaitDepth-1:0] wq_remove_sel;
   logic wq_hold;
 
   always_comb begin
@@ -191,7 +198,9 @@ module wf_req_ingress
       .alloc_valid_i    (alloc_valid_o),
       .alloc_kind_i     (alloc_kind_o),
       .alloc_trk_i      (alloc_trk_o),
-      .alloc_line_i     (line_local(alloc_req_o.addr)),
+      .alloc_slot_i     (alloc_slot),
+      .alloc_spec_i     (alloc_spec),
+      .alloc_line_i     (alloc_line),
       .alloc_set_i      (alloc_set_o),
       .alloc_way_i      (alloc_way_o),
       .alloc_way_valid_i(alloc_way_valid_o),
@@ -212,11 +221,15 @@ module wf_req_ingress
       .rel_way_valid_o  (rel_way_valid),
       .held_set_i       (held_set_i),
       .held_ways_o      (cam_held_ways),
-      .holder_waiter_o  (holder_waiter_o)
+      .holder_waiter_o  (holder_waiter_o),
+      .move_o           (cam_move),
+      .move_trk_o       (cam_move_trk),
+      .move_cw_o        (cam_move_cw)
   );
 
   // ADMISSION CHECKS
   logic gen_any;
+  trk_mask_t gen_onehot;
   trk_t gen_pick;
   logic any_holding;
   logic block_alloc;
@@ -227,7 +240,8 @@ module wf_req_ingress
   logic [NumReqClasses-1:0][WaitDepth-1:0] wq_hit;
 
   assign gen_any = |gen_free_i;
-  assign gen_pick = trk_encode(trk_lowest(gen_free_i));
+  assign gen_onehot = trk_lowest(gen_free_i);
+  assign gen_pick = trk_encode(gen_onehot);
   assign any_holding = |wq_holding;
   // Hand-offs and line-holding waiters come first, so a new allocation waits for any cycle
   // with a release on rel_valid_i even when no waiter turns out to match.
@@ -285,19 +299,17 @@ module wf_req_ingress
   // HAND-OFF ON RELEASE
   logic [WaitDepth-1:0] rel_match;
   logic [WaitDepth-1:0] rel_onehot;
-  logic [WqIdxW-1:0] rel_pick;
   logic rel_hit;
   logic rel_reuse;
   logic rel_take;
 
   always_comb begin
     for (int unsigned w = 0; w < WaitDepth; w++) begin
-      rel_match[w] = wq_valid[w] && !wq_holding[w] && line_local(wq_req[w].addr) == rel_line;
+      rel_match[w] = wq_valid[w] && !wq_holding[w] && wq_rel_same[w];
     end
   end
 
   assign rel_onehot = wq_lowest(rel_match);
-  assign rel_pick = wq_encode(rel_onehot);
   assign rel_hit = rel_valid_i && (|rel_match);
   assign rel_reuse = rel_idx_i < home_idx_t'(NumGenTrk);
   assign rel_take = rel_hit && (rel_reuse || gen_any || hoff_free_i);
@@ -305,71 +317,118 @@ module wf_req_ingress
 
   // LINE-HOLDING WAITER TAKES A TRACKER
   logic [WaitDepth-1:0] hold_onehot;
-  logic [WqIdxW-1:0] hold_pick;
   logic hold_take;
 
   assign hold_onehot = wq_lowest(wq_holding);
-  assign hold_pick = wq_encode(hold_onehot);
   assign hold_take = !rel_valid_i && any_holding && (gen_any || hoff_free_i);
 
   assign wq_remove = rel_take || hold_take;
-  assign wq_remove_idx = rel_take ? rel_pick : hold_pick;
+  assign wq_remove_sel = rel_valid_i ? rel_onehot : hold_onehot;
+
+  // WAITER READS
+  // The chosen waiters are read through their one-hot selects.
+  req_flit_t rel_req;
+  req_flit_t hold_req;
+  set_t hold_set;
+  way_t hold_way;
+  logic hold_way_valid;
+
+  always_comb begin
+    rel_req        = '0;
+    hold_req       = '0;
+    hold_set       = '0;
+    hold_way       = '0;
+    hold_way_valid = 1'b0;
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      rel_req        = rel_req | (wq_req[w] & {$bits(req_flit_t) {rel_onehot[w]}});
+      hold_req       = hold_req | (wq_req[w] & {$bits(req_flit_t) {hold_onehot[w]}});
+      hold_set       = hold_set | (wq_set[w] & {SetW{hold_onehot[w]}});
+      hold_way       = hold_way | (wq_way[w] & {WayW{hold_onehot[w]}});
+      hold_way_valid = hold_way_valid | (wq_way_valid[w] && hold_onehot[w]);
+    end
+  end
 
   wf_wait_queue u_wait_queue (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .push_i          (wq_push),
-      .push_req_i      (admit_req),
-      .remove_i        (wq_remove),
-      .remove_idx_i    (wq_remove_idx),
-      .hold_i          (wq_hold),
-      .hold_idx_i      (rel_pick),
-      .hold_set_i      (rel_set),
-      .hold_way_i      (rel_way),
-      .hold_way_valid_i(rel_way_valid),
-      .valid_o         (wq_valid),
-      .holding_o       (wq_holding),
-      .req_o           (wq_req),
-      .set_o           (wq_set),
-      .way_o           (wq_way),
-      .way_valid_o     (wq_way_valid),
-      .full_o          (wq_full)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .push_i           (wq_push),
+      .push_req_i       (admit_req),
+      .remove_i         (wq_remove),
+      .remove_sel_i     (wq_remove_sel),
+      .hold_i           (wq_hold),
+      .hold_sel_i       (rel_onehot),
+      .hold_set_i       (rel_set),
+      .hold_way_i       (rel_way),
+      .hold_way_valid_i (rel_way_valid),
+      .valid_o          (wq_valid),
+      .holding_o        (wq_holding),
+      .req_o            (wq_req),
+      .set_o            (wq_set),
+      .way_o            (wq_way),
+      .way_valid_o      (wq_way_valid),
+      .full_o           (wq_full),
+      .slot_move_i      (cam_move),
+      .slot_move_trk_i  (cam_move_trk),
+      .slot_move_cw_i   (cam_move_cw),
+      .slot_binv_i      (res_valid_i && res_i.binv_valid),
+      .slot_binv_trk_i  (res_i.binv_trk),
+      .slot_binv_line_i (res_i.binv_addr),
+      .slot_alloc_i     (alloc_spec),
+      .slot_alloc_sel_i (alloc_slot),
+      .slot_alloc_rel_i (rel_valid_i),
+      .slot_alloc_hold_i(!rel_valid_i && any_holding),
+      .slot_alloc_line_i(alloc_line),
+      .push_slots_i     (cam_match),
+      .push_lines_i     (head_line),
+      .push_class_i     (class_gnt),
+      .rel_idx_i        (rel_idx_i),
+      .rel_same_o       (wq_rel_same)
   );
 
   // ALLOCATION
+  // The source of every field is chosen by registered state: a release cycle can only hand
+  // off, a holding waiter comes next, and admission last. Only alloc_valid_o waits for the
+  // hand-off match. A hand-off on release gives the CAM the released line itself, which
+  // equals the waiter's line.
   trk_t handoff_trk;
+  trk_mask_t handoff_slot;
 
-  assign handoff_trk = gen_any ? gen_pick : trk_t'(HoffTrkBase);
+  assign handoff_trk  = gen_any ? gen_pick : trk_t'(HoffTrkBase);
+  assign handoff_slot = gen_any ? gen_onehot : trk_mask_t'(1) << HoffTrkBase;
+  assign alloc_line   = rel_valid_i ? rel_line : line_local(alloc_req_o.addr);
 
   always_comb begin
-    alloc_valid_o     = 1'b0;
-    alloc_kind_o      = ALLOC_NEW;
-    alloc_trk_o       = gen_pick;
-    alloc_req_o       = admit_req;
-    alloc_set_o       = local_set(line_local(admit_req.addr));
-    alloc_way_o       = '0;
-    alloc_way_valid_o = 1'b0;
-    alloc_reuse_o     = 1'b0;
-    if (rel_take) begin
-      alloc_valid_o     = 1'b1;
-      alloc_kind_o      = ALLOC_HANDOFF;
+    alloc_kind_o  = ALLOC_HANDOFF;
+    alloc_reuse_o = 1'b0;
+    if (rel_valid_i) begin
+      alloc_valid_o     = rel_take;
       alloc_trk_o       = rel_reuse ? trk_t'(rel_idx_i) : handoff_trk;
-      alloc_req_o       = wq_req[rel_pick];
+      alloc_slot        = rel_reuse ? trk_mask_t'(1) << rel_idx_i : handoff_slot;
+      alloc_spec        = rel_reuse || gen_any || hoff_free_i;
+      alloc_req_o       = rel_req;
       alloc_set_o       = rel_set;
       alloc_way_o       = rel_way;
       alloc_way_valid_o = rel_way_valid;
       alloc_reuse_o     = rel_reuse;
-    end else if (hold_take) begin
-      alloc_valid_o     = 1'b1;
-      alloc_kind_o      = ALLOC_HANDOFF;
+    end else if (any_holding) begin
+      alloc_valid_o     = hold_take;
       alloc_trk_o       = handoff_trk;
-      alloc_req_o       = wq_req[hold_pick];
-      alloc_set_o       = wq_set[hold_pick];
-      alloc_way_o       = wq_way[hold_pick];
-      alloc_way_valid_o = wq_way_valid[hold_pick];
-    end else if (admit_new || admit_bad) begin
-      alloc_valid_o = 1'b1;
-      alloc_kind_o  = admit_bad ? ALLOC_ERROR : ALLOC_NEW;
+      alloc_slot        = handoff_slot;
+      alloc_spec        = gen_any || hoff_free_i;
+      alloc_req_o       = hold_req;
+      alloc_set_o       = hold_set;
+      alloc_way_o       = hold_way;
+      alloc_way_valid_o = hold_way_valid;
+    end else begin
+      alloc_valid_o     = admit_new || admit_bad;
+      alloc_kind_o      = admit_bad ? ALLOC_ERROR : ALLOC_NEW;
+      alloc_trk_o       = gen_pick;
+      alloc_slot        = gen_onehot;
+      alloc_spec        = gen_any;
+      alloc_req_o       = admit_req;
+      alloc_set_o       = local_set(line_local(admit_req.addr));
+      alloc_way_o       = '0;
+      alloc_way_valid_o = 1'b0;
     end
   end
 
@@ -441,7 +500,11 @@ module wf_req_ingress
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [WaitDepth-1:0] rel_match_line;
   logic [WaitDepth-1:0] older_same_line;
+  logic [WqIdxW-1:0] wq_remove_idx;
+
+  assign wq_remove_idx = wq_encode(wq_remove_sel);
 
   always_comb begin
     older_same_line = '0;
@@ -451,6 +514,13 @@ module wf_req_ingress
     end
   end
 
+  always_comb begin
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      rel_match_line[w] = wq_valid[w] && !wq_holding[w] && line_local(wq_req[w].addr) == rel_line;
+    end
+  end
+
+  `WF_ASSERT_NEVER(a_rel_match_line, rel_valid_i && rel_match != rel_match_line)
   `WF_ASSERT(a_one_alloc, $onehot0({rel_take, hold_take, admit_new, admit_bad}))
   `WF_ASSERT(a_one_admit, $onehot0(fifo_pop))
   `WF_ASSERT_NEVER(
