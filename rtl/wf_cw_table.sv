@@ -13,8 +13,11 @@ module wf_cw_table
     // allocation, up to two per cycle
     input  logic        [      1:0]          alloc_valid_i,
     input  logic        [      1:0][CwW-1:0] alloc_cw_i,
-    input  agent_t      [      1:0]          alloc_agent_i,
-    input  local_addr_t [      1:0]          alloc_addr_i,
+    // agent and line of the entries allocated last cycle
+    input  logic        [      1:0]          fill_valid_i,
+    input  logic        [      1:0][CwW-1:0] fill_cw_i,
+    input  agent_t      [      1:0]          fill_agent_i,
+    input  local_addr_t [      1:0]          fill_addr_i,
     // acknowledge and release
     input  logic        [NumCw-1:0]          comp_ack_i,
     input  logic        [NumCw-1:0]          holder_waiter_i,
@@ -106,9 +109,9 @@ module wf_cw_table
 
   always_ff @(posedge clk_i) begin
     for (int unsigned k = 0; k < 2; k++) begin
-      if (alloc_valid_i[k]) begin
-        agent_q[alloc_cw_i[k]] <= alloc_agent_i[k];
-        addr_q[alloc_cw_i[k]]  <= alloc_addr_i[k];
+      if (fill_valid_i[k]) begin
+        agent_q[fill_cw_i[k]] <= fill_agent_i[k];
+        addr_q[fill_cw_i[k]]  <= fill_addr_i[k];
       end
     end
   end
@@ -119,6 +122,8 @@ module wf_cw_table
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_alloc_busy, (alloc_hit & ~free_o) != '0)
   `WF_ASSERT_NEVER(a_alloc_twice, alloc_valid_i == 2'b11 && alloc_cw_i[0] == alloc_cw_i[1])
+  `WF_ASSERT(a_fill0, alloc_valid_i[0] |=> fill_valid_i[0] && fill_cw_i[0] == $past(alloc_cw_i[0]))
+  `WF_ASSERT(a_fill1, alloc_valid_i[1] |=> fill_valid_i[1] && fill_cw_i[1] == $past(alloc_cw_i[1]))
   `WF_ASSERT_NEVER(a_present_not_release, (rel_present_i & ~rel_sel_q) != '0)
 
 endmodule

@@ -174,6 +174,8 @@ module wf_tracker_table
   local_addr_t [NumTrk-1:0] addr;
   set_t [NumTrk-1:0] set;
 
+  trk_mask_t gen_lowest;
+  trk_mask_t alloc_slot;
   trk_mask_t alloc_hit;
   trk_mask_t issue_hit;
   trk_mask_t rpl_load;
@@ -191,6 +193,11 @@ module wf_tracker_table
   logic [NumHomeIdx-1:0] rel_load;
   logic [NumHomeIdx-1:0] rel_present;
   logic alloc_race;
+  logic alloc_race_q;
+  trk_t alloc_race_trk_q;
+  trk_t alloc_race_victim_q;
+  trk_mask_t late_race;
+  trk_mask_t late_race_binv;
   logic binv_race;
   logic direct_fire;
   logic dout_take_cw;
@@ -198,14 +205,34 @@ module wf_tracker_table
   logic tick;
   logic timeout_en;
 
-  assign alloc_hit = trk_decode(alloc_valid_i, alloc_trk_i);
+  assign alloc_hit = alloc_valid_i ? alloc_slot : '0;
   assign issue_hit = trk_decode(issue_valid_i, issue_trk_i);
   assign qry_done = trk_decode(qry_done_valid_i, qry_done_trk_i);
   assign alloc_race = alloc_valid_i && alloc_kind_i != ALLOC_ERROR && res_valid_i &&
       res_i.binv_valid && line_local(
       alloc_req_i.addr
   ) == res_i.binv_addr;
-  assign binv_race = alloc_race || (|race_match);
+  assign binv_race = |race_match;
+
+  // LATE VICTIM RACE
+  // An allocation that takes the victim line committed in the same cycle is caught one cycle
+  // later, from registers, which keeps the line compare off the allocation path. The tracker
+  // is then still in its first phase and moves to WAIT_VICTIM exactly as an older holder
+  // would, and the BINV tracker learns that the line is still held.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_race_q        <= 1'b0;
+      alloc_race_trk_q    <= '0;
+      alloc_race_victim_q <= '0;
+    end else begin
+      alloc_race_q        <= alloc_race;
+      alloc_race_trk_q    <= alloc_trk_i;
+      alloc_race_victim_q <= res_i.binv_trk;
+    end
+  end
+
+  assign late_race = trk_decode(alloc_race_q, alloc_race_trk_q);
+  assign late_race_binv = trk_decode(alloc_race_q, alloc_race_victim_q);
 
   // TRACKERS
   for (genvar t = 0; t < NumTrk; t++) begin : g_trk
@@ -218,7 +245,9 @@ module wf_tracker_table
         .alloc_kind_i   (alloc_kind_i),
         .alloc_req_i    (alloc_req_i),
         .alloc_set_i    (alloc_set_i),
-        .alloc_race_i   (alloc_race),
+        .late_race_i    (late_race[t]),
+        .late_victim_i  (alloc_race_victim_q),
+        .late_binv_i    (late_race_binv[t]),
         .res_valid_i    (res_valid_i),
         .res_i          (res_i),
         .binv_race_i    (binv_race),
@@ -291,8 +320,10 @@ module wf_tracker_table
   // COMPLETION-WAIT ENTRIES
   logic [1:0] cw_alloc;
   logic [1:0][CwW-1:0] cw_alloc_idx;
-  agent_t [1:0] cw_alloc_agent;
-  local_addr_t [1:0] cw_alloc_addr;
+  logic [1:0] cw_fill;
+  logic [1:0][CwW-1:0] cw_fill_idx;
+  agent_t [1:0] cw_fill_agent;
+  local_addr_t [1:0] cw_fill_addr;
   logic [NumCw-1:0] cw_free;
   logic [NumCw-1:0] cw_rel_req;
   logic [NumCw-1:0] cw_rel_fast;
@@ -306,8 +337,10 @@ module wf_tracker_table
       .rst_ni         (rst_ni),
       .alloc_valid_i  (cw_alloc),
       .alloc_cw_i     (cw_alloc_idx),
-      .alloc_agent_i  (cw_alloc_agent),
-      .alloc_addr_i   (cw_alloc_addr),
+      .fill_valid_i   (cw_fill),
+      .fill_cw_i      (cw_fill_idx),
+      .fill_agent_i   (cw_fill_agent),
+      .fill_addr_i    (cw_fill_addr),
       .comp_ack_i     (comp_ack_i[NumHomeIdx-1:NumTrk]),
       .holder_waiter_i(holder_waiter_i[NumHomeIdx-1:NumTrk]),
       .rel_load_i     (rel_load[NumHomeIdx-1:NumTrk]),
@@ -347,11 +380,28 @@ module wf_tracker_table
       spill
   );
   assign gen_free_o = (|binv_need) ? '0 : gen_avail & ~(rsv_any ? '0 : spill);
+
+  // ALLOCATED TRACKER
+  // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
+  // tracker itself on reuse. The same pick is made here as a one-hot mask, so the allocation
+  // reaches the entries without an encode and decode of alloc_trk_i.
+  assign gen_lowest = gen_free_o & ~(trk_prefix(gen_free_o) << 1);
+
+  always_comb begin
+    if (alloc_reuse_i) begin
+      alloc_slot = trk_decode(1'b1, trk_t'(rel_idx_o));
+    end else if (|gen_free_o) begin
+      alloc_slot = gen_lowest;
+    end else begin
+      alloc_slot = trk_mask_t'(1) << HoffTrkBase;
+    end
+  end
   assign hoff_free_o = free[HoffTrkBase];
   assign parked_o = parked;
-  assign snp_hold_o = entry_hold | trk_decode(
-      res_valid_i && res_i.binv_valid && res_i.binv_owner_valid, res_i.binv_trk
-  );
+
+  // The hold comes from entry registers only. In the cycle a BINV with an owner arrives on
+  // res_i its tracker is still idle, and the snoop unit never sends such a BINV directly.
+  assign snp_hold_o = entry_hold;
 
   // BINV WAKE-UP
   // One op waiting for a BINV tracker replays at a time, and gen_free_o stays empty meanwhile.
@@ -377,32 +427,37 @@ module wf_tracker_table
 
   // SET RELEASE EVENTS
   // Releases are hashed on the low set bits, so a waiting op can wake for another set and
-  // simply replays again.
-  logic [NumHash-1:0] set_hash_d;
-  logic [NumHash-1:0] set_hash_q;
-
-  always_comb begin
-    set_hash_d = '0;
-    for (int unsigned t = 0; t < NumTrk; t++) begin
-      if (trk_set_rel[t]) begin
-        set_hash_d[set[t][HashW-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned c = 0; c < NumCw; c++) begin
-      if (cw_set_rel[c]) begin
-        set_hash_d[local_set(cw_addr[c]) [HashW-1:0]] = 1'b1;
-      end
-    end
-    for (int unsigned t = 0; t < NumTrk; t++) begin
-      set_hit[t] = set_hash_q[set[t][HashW-1:0]];
-    end
-  end
+  // simply replays again. The release flags are registered and hashed in the next cycle, when
+  // the releasing entry still holds its set, because an entry freed by a release is written
+  // again one cycle later at the earliest.
+  trk_mask_t trk_set_rel_q;
+  logic [NumCw-1:0] cw_set_rel_q;
+  logic [NumHash-1:0] set_hash;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      set_hash_q <= '0;
+      trk_set_rel_q <= '0;
+      cw_set_rel_q  <= '0;
     end else begin
-      set_hash_q <= set_hash_d;
+      trk_set_rel_q <= trk_set_rel;
+      cw_set_rel_q  <= cw_set_rel;
+    end
+  end
+
+  always_comb begin
+    set_hash = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (trk_set_rel_q[t]) begin
+        set_hash[set[t][HashW-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned c = 0; c < NumCw; c++) begin
+      if (cw_set_rel_q[c]) begin
+        set_hash[local_set(cw_addr[c]) [HashW-1:0]] = 1'b1;
+      end
+    end
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      set_hit[t] = set_hash[set[t][HashW-1:0]];
     end
   end
 
@@ -431,11 +486,10 @@ module wf_tracker_table
     if (!rst_ni) begin
       epoch_q <= '0;
     end else begin
-      if (alloc_valid_i) begin
-        epoch_q[alloc_trk_i] <= epoch_q[alloc_trk_i] + 1'b1;
-      end
-      if (res_valid_i && res_i.binv_valid) begin
-        epoch_q[res_i.binv_trk] <= epoch_q[res_i.binv_trk] + 1'b1;
+      for (int unsigned t = 0; t < NumTrk; t++) begin
+        if (alloc_hit[t] || res_binv_dec[t]) begin
+          epoch_q[t] <= epoch_q[t] + 1'b1;
+        end
       end
       for (int unsigned k = 0; k < 2; k++) begin
         if (cw_alloc[k]) begin
@@ -498,8 +552,10 @@ module wf_tracker_table
   logic rd_arb_valid;
   trk_mask_t rd_gnt;
   trk_t rd_idx;
+  local_addr_t rd_addr;
   logic ar_hold_q;
   trk_t ar_hold_trk_q;
+  local_addr_t ar_hold_addr_q;
   logic ar_fire;
 
   assign direct_want = res_valid_i && res_i.outcome == RES_DONE && res_i.mem_read &&
@@ -518,13 +574,22 @@ module wf_tracker_table
       .idx_o    (rd_idx)
   );
 
+  // The retry address is read through the one-hot grant, and a held request keeps its own
+  // copy, so no encoded index drives the wide address mux.
+  always_comb begin
+    rd_addr = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      rd_addr = rd_addr | (addr[t] & {LocalW{rd_gnt[t]}});
+    end
+  end
+
   always_comb begin
     if (ar_hold_q) begin
       ar_trk_o  = ar_hold_trk_q;
-      ar_addr_o = addr[ar_hold_trk_q];
+      ar_addr_o = ar_hold_addr_q;
     end else if (rd_arb_valid) begin
       ar_trk_o  = rd_idx;
-      ar_addr_o = addr[rd_idx];
+      ar_addr_o = rd_addr;
     end else begin
       ar_trk_o  = res_i.trk;
       ar_addr_o = res_i.addr;
@@ -546,37 +611,45 @@ module wf_tracker_table
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (!ar_hold_q) begin
+      ar_hold_addr_q <= ar_addr_o;
+    end
+  end
+
   // COMPLETION MESSAGES
   wf_trk_cpl u_cpl (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .rsp_req_i       (rsp_req),
-      .rsp_cw_i        (rsp_cw),
-      .rsp_op_i        (rsp_op),
-      .dout_req_i      (dout_req),
-      .dout_error_i    (dout_error),
-      .dout_poison_i   (dout_poison),
-      .grant_i         (grant),
-      .agent_i         (agent),
-      .txn_i           (txn),
-      .addr_i          (addr),
-      .epoch_i         (epoch_q),
-      .cw_free_i       (cw_free),
-      .rsp_load_o      (rsp_load),
-      .rsp_take_cw_o   (rsp_take_cw),
-      .dout_load_o     (dout_load),
-      .dout_take_cw_o  (dout_take_cw),
-      .rsp_out_valid_o (rsp_out_valid_o),
-      .rsp_out_o       (rsp_out_o),
-      .dout_valid_o    (dout_valid_o),
-      .dout_trk_o      (dout_trk_o),
-      .dout_job_o      (dout_job_o),
-      .dout_ready_i    (dout_ready_i),
-      .cw_alloc_o      (cw_alloc),
-      .cw_alloc_idx_o  (cw_alloc_idx),
-      .cw_alloc_agent_o(cw_alloc_agent),
-      .cw_alloc_addr_o (cw_alloc_addr),
-      .move_trk_o      (move_trk_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .rsp_req_i      (rsp_req),
+      .rsp_cw_i       (rsp_cw),
+      .rsp_op_i       (rsp_op),
+      .dout_req_i     (dout_req),
+      .dout_error_i   (dout_error),
+      .dout_poison_i  (dout_poison),
+      .grant_i        (grant),
+      .agent_i        (agent),
+      .txn_i          (txn),
+      .addr_i         (addr),
+      .epoch_i        (epoch_q),
+      .cw_free_i      (cw_free),
+      .rsp_load_o     (rsp_load),
+      .rsp_take_cw_o  (rsp_take_cw),
+      .dout_load_o    (dout_load),
+      .dout_take_cw_o (dout_take_cw),
+      .rsp_out_valid_o(rsp_out_valid_o),
+      .rsp_out_o      (rsp_out_o),
+      .dout_valid_o   (dout_valid_o),
+      .dout_trk_o     (dout_trk_o),
+      .dout_job_o     (dout_job_o),
+      .dout_ready_i   (dout_ready_i),
+      .cw_alloc_o     (cw_alloc),
+      .cw_alloc_idx_o (cw_alloc_idx),
+      .cw_fill_o      (cw_fill),
+      .cw_fill_idx_o  (cw_fill_idx),
+      .cw_fill_agent_o(cw_fill_agent),
+      .cw_fill_addr_o (cw_fill_addr),
+      .move_trk_o     (move_trk_o)
   );
 
   assign move_valid_o = cw_alloc;
@@ -668,20 +741,16 @@ module wf_tracker_table
   logic svc_arb_valid;
   logic [NumHomeIdx-1:0] svc_gnt;
   home_idx_t svc_idx;
-  logic svc_is_trk;
   trk_t svc_trk;
-  logic [CwW-1:0] svc_cw;
   logic poison_valid_q;
   trk_t poison_trk_q;
   logic err_valid_q;
   err_evt_t err_q;
   err_evt_t err_d;
 
-  assign svc_req = {cw_svc_req, trk_svc_req};
+  assign svc_req  = {cw_svc_req, trk_svc_req};
   assign svc_load = svc_gnt;
-  assign svc_is_trk = svc_idx < home_idx_t'(NumTrk);
-  assign svc_trk = trk_t'(svc_idx);
-  assign svc_cw = CwW'(svc_idx - home_idx_t'(NumTrk));
+  assign svc_trk  = trk_t'(svc_idx);
 
   wf_rr_arb #(
       .N(NumHomeIdx)
@@ -695,19 +764,41 @@ module wf_tracker_table
       .idx_o    (svc_idx)
   );
 
+  // The expired entry is read through the one-hot grant.
+  local_addr_t svc_addr;
+  agent_t svc_agent;
+  set_t svc_set;
+  logic svc_poison_sel;
+  logic svc_err_sel;
+
   always_comb begin
-    err_d     = '0;
-    err_d.cls = ERR_TIMEOUT;
-    err_d.idx = svc_idx;
-    if (svc_is_trk) begin
-      err_d.addr  = local_line(addr[svc_trk], slice_id_i);
-      err_d.agent = agent[svc_trk];
-      err_d.set   = set[svc_trk];
-    end else begin
-      err_d.addr  = local_line(cw_addr[svc_cw], slice_id_i);
-      err_d.agent = cw_agent[svc_cw];
-      err_d.set   = local_set(cw_addr[svc_cw]);
+    svc_addr       = '0;
+    svc_agent      = '0;
+    svc_set        = '0;
+    svc_poison_sel = 1'b0;
+    svc_err_sel    = 1'b0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      svc_addr       = svc_addr | (addr[t] & {LocalW{svc_gnt[t]}});
+      svc_agent      = svc_agent | (agent[t] & {AgentW{svc_gnt[t]}});
+      svc_set        = svc_set | (set[t] & {SetW{svc_gnt[t]}});
+      svc_poison_sel = svc_poison_sel | (svc_poison[t] && svc_gnt[t]);
+      svc_err_sel    = svc_err_sel | (svc_err[t] && svc_gnt[t]);
     end
+    for (int unsigned c = 0; c < NumCw; c++) begin
+      svc_addr    = svc_addr | (cw_addr[c] & {LocalW{svc_gnt[NumTrk+c]}});
+      svc_agent   = svc_agent | (cw_agent[c] & {AgentW{svc_gnt[NumTrk+c]}});
+      svc_set     = svc_set | (local_set(cw_addr[c]) & {SetW{svc_gnt[NumTrk+c]}});
+      svc_err_sel = svc_err_sel | svc_gnt[NumTrk+c];
+    end
+  end
+
+  always_comb begin
+    err_d       = '0;
+    err_d.cls   = ERR_TIMEOUT;
+    err_d.idx   = svc_idx;
+    err_d.addr  = local_line(svc_addr, slice_id_i);
+    err_d.agent = svc_agent;
+    err_d.set   = svc_set;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -716,9 +807,9 @@ module wf_tracker_table
       poison_trk_q   <= '0;
       err_valid_q    <= 1'b0;
     end else begin
-      poison_valid_q <= svc_arb_valid && svc_is_trk && svc_poison[svc_trk];
+      poison_valid_q <= svc_poison_sel;
       poison_trk_q   <= svc_trk;
-      err_valid_q    <= svc_arb_valid && (!svc_is_trk || svc_err[svc_trk]);
+      err_valid_q    <= svc_err_sel;
     end
   end
 
@@ -764,6 +855,7 @@ module wf_tracker_table
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free) != '0)
+  `WF_ASSERT_NEVER(a_alloc_slot, alloc_valid_i && alloc_slot != trk_decode(1'b1, alloc_trk_i))
   `WF_ASSERT_NEVER(a_gen_free_binv, binv_avail_o && gen_free_o[binv_trk_o])
   `WF_ASSERT_NEVER(a_binv_trk_busy, binv_avail_o && !avail[binv_trk_o])
   `WF_ASSERT_NEVER(a_res_binv_busy, res_valid_i && res_i.binv_valid && !free[res_i.binv_trk])
@@ -787,6 +879,6 @@ module wf_tracker_table
   // handles clean writebacks, and the snoop unit applies the failed-agent mask.
   logic unused;
   assign unused = ^{alloc_way_i, alloc_way_valid_i, wb_clean_i, failed_mask_i, wake_valid,
-                    wake_idx, cancel_arb_valid, rd_gnt};
+                    wake_idx, cancel_arb_valid};
 
 endmodule

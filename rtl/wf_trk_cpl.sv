@@ -34,8 +34,10 @@ module wf_trk_cpl
     input  logic                                       dout_ready_i,
     output logic          [           1:0]             cw_alloc_o,
     output logic          [           1:0][   CwW-1:0] cw_alloc_idx_o,
-    output agent_t        [           1:0]             cw_alloc_agent_o,
-    output local_addr_t   [           1:0]             cw_alloc_addr_o,
+    output logic          [           1:0]             cw_fill_o,
+    output logic          [           1:0][   CwW-1:0] cw_fill_idx_o,
+    output agent_t        [           1:0]             cw_fill_agent_o,
+    output local_addr_t   [           1:0]             cw_fill_addr_o,
     output trk_t          [           1:0]             move_trk_o
 );
 
@@ -65,6 +67,53 @@ module wf_trk_cpl
     return home_idx_t'(NumTrk) + home_idx_t'(cw);
   endfunction
 
+  // GRANTED TRACKER READS
+  // The fields of both granted trackers are read through the one-hot grants, which keeps the
+  // index encode out of the wide muxes into the output and completion-wait registers.
+  trk_mask_t rsp_gnt;
+  trk_mask_t dout_gnt;
+  agent_t rsp_agent;
+  agent_t dout_agent;
+  txn_t rsp_txn;
+  txn_t dout_txn;
+  grant_e rsp_grant;
+  grant_e dout_grant;
+  rsp_out_op_e rsp_op;
+  logic rsp_cw;
+  logic dout_error;
+  logic dout_poison;
+
+  always_comb begin
+    logic [$bits(grant_e)-1:0] rsp_grant_bits;
+    logic [$bits(grant_e)-1:0] dout_grant_bits;
+    logic [$bits(rsp_out_op_e)-1:0] rsp_op_bits;
+    rsp_agent       = '0;
+    dout_agent      = '0;
+    rsp_txn         = '0;
+    dout_txn        = '0;
+    rsp_grant_bits  = '0;
+    dout_grant_bits = '0;
+    rsp_op_bits     = '0;
+    rsp_cw          = 1'b0;
+    dout_error      = 1'b0;
+    dout_poison     = 1'b0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      rsp_agent       = rsp_agent | (agent_i[t] & {AgentW{rsp_gnt[t]}});
+      dout_agent      = dout_agent | (agent_i[t] & {AgentW{dout_gnt[t]}});
+      rsp_txn         = rsp_txn | (txn_i[t] & {TxnW{rsp_gnt[t]}});
+      dout_txn        = dout_txn | (txn_i[t] & {TxnW{dout_gnt[t]}});
+      rsp_grant_bits  = rsp_grant_bits | (grant_i[t] & {$bits(grant_e) {rsp_gnt[t]}});
+      dout_grant_bits = dout_grant_bits | (grant_i[t] & {$bits(grant_e) {dout_gnt[t]}});
+      rsp_op_bits     = rsp_op_bits | (rsp_op_i[t] & {$bits(rsp_out_op_e) {rsp_gnt[t]}});
+      rsp_cw          = rsp_cw | (rsp_cw_i[t] && rsp_gnt[t]);
+      dout_error      = dout_error | (dout_error_i[t] && dout_gnt[t]);
+      dout_poison     = dout_poison | (dout_poison_i[t] && dout_gnt[t]);
+    end
+    rsp_grant  = grant_e'(rsp_grant_bits);
+    dout_grant = grant_e'(dout_grant_bits);
+    rsp_op     = rsp_out_op_e'(rsp_op_bits);
+  end
+
   // COMPLETION-WAIT PICKS
   // RSP out takes the lowest free entry and DAT out the highest, so both can move a line in
   // one cycle.
@@ -78,7 +127,6 @@ module wf_trk_cpl
 
   // RSP OUT
   logic rsp_arb_valid;
-  trk_mask_t rsp_gnt;
   trk_t rsp_idx;
   logic rsp_valid_q;
   rsp_out_flit_t rsp_q;
@@ -97,14 +145,14 @@ module wf_trk_cpl
   );
 
   assign rsp_load_o = rsp_gnt;
-  assign rsp_take_cw_o = rsp_arb_valid && rsp_cw_i[rsp_idx] && cw_any;
+  assign rsp_take_cw_o = rsp_arb_valid && rsp_cw && cw_any;
 
   always_comb begin
     rsp_d       = '0;
-    rsp_d.op    = rsp_op_i[rsp_idx];
-    rsp_d.dest  = agent_i[rsp_idx];
-    rsp_d.txn   = txn_i[rsp_idx];
-    rsp_d.grant = rsp_cw_i[rsp_idx] ? grant_i[rsp_idx] : GRANT_I;
+    rsp_d.op    = rsp_op;
+    rsp_d.dest  = rsp_agent;
+    rsp_d.txn   = rsp_txn;
+    rsp_d.grant = rsp_cw ? rsp_grant : GRANT_I;
     if (rsp_take_cw_o) begin
       rsp_d.htag.idx   = cw_home(cw_lo);
       rsp_d.htag.epoch = epoch_i[cw_home(cw_lo)] + 1'b1;
@@ -133,7 +181,6 @@ module wf_trk_cpl
 
   // DAT-OUT JOBS
   logic dout_arb_valid;
-  trk_mask_t dout_gnt;
   trk_t dout_idx;
   logic dout_take;
   logic dout_valid_q;
@@ -155,17 +202,16 @@ module wf_trk_cpl
 
   assign dout_take = dout_arb_valid && (!dout_valid_q || dout_ready_i);
   assign dout_load_o = dout_take ? dout_gnt : '0;
-  assign dout_take_cw_o = dout_take && !dout_error_i[dout_idx] && cw_any &&
-      !(rsp_take_cw_o && cw_lo == cw_hi);
+  assign dout_take_cw_o = dout_take && !dout_error && cw_any && !(rsp_take_cw_o && cw_lo == cw_hi);
 
   always_comb begin
     dout_job_d         = '0;
-    dout_job_d.dest    = agent_i[dout_idx];
-    dout_job_d.txn     = txn_i[dout_idx];
-    dout_job_d.grant   = grant_i[dout_idx];
-    dout_job_d.error   = dout_error_i[dout_idx];
-    dout_job_d.poison  = dout_poison_i[dout_idx];
-    dout_job_d.no_data = dout_error_i[dout_idx];
+    dout_job_d.dest    = dout_agent;
+    dout_job_d.txn     = dout_txn;
+    dout_job_d.grant   = dout_grant;
+    dout_job_d.error   = dout_error;
+    dout_job_d.poison  = dout_poison;
+    dout_job_d.no_data = dout_error;
     if (dout_take_cw_o) begin
       dout_job_d.htag.idx   = cw_home(cw_hi);
       dout_job_d.htag.epoch = epoch_i[cw_home(cw_hi)] + 1'b1;
@@ -199,9 +245,44 @@ module wf_trk_cpl
   // LINE MOVES TO COMPLETION WAIT
   assign cw_alloc_o = {dout_take_cw_o, rsp_take_cw_o};
   assign cw_alloc_idx_o = {cw_hi, cw_lo};
-  assign cw_alloc_agent_o = {agent_i[dout_idx], agent_i[rsp_idx]};
-  assign cw_alloc_addr_o = {addr_i[dout_idx], addr_i[rsp_idx]};
-  assign move_trk_o = {dout_idx, rsp_idx};
+
+  // COMPLETION-WAIT FILL
+  // The agent and line are written one cycle after the allocation, read through the registered
+  // grants. The tracker keeps both until it is allocated again, one cycle later at the
+  // earliest, and the new entry only waits for COMP_ACK meanwhile.
+  logic [1:0] fill_q;
+  logic [1:0][CwW-1:0] fill_idx_q;
+  trk_mask_t rsp_fill_gnt_q;
+  trk_mask_t dout_fill_gnt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_q <= '0;
+    end else begin
+      fill_q <= cw_alloc_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_idx_q      <= cw_alloc_idx_o;
+    rsp_fill_gnt_q  <= rsp_gnt;
+    dout_fill_gnt_q <= dout_gnt;
+  end
+
+  always_comb begin
+    cw_fill_agent_o = '0;
+    cw_fill_addr_o  = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      cw_fill_agent_o[0] = cw_fill_agent_o[0] | (agent_i[t] & {AgentW{rsp_fill_gnt_q[t]}});
+      cw_fill_agent_o[1] = cw_fill_agent_o[1] | (agent_i[t] & {AgentW{dout_fill_gnt_q[t]}});
+      cw_fill_addr_o[0]  = cw_fill_addr_o[0] | (addr_i[t] & {LocalW{rsp_fill_gnt_q[t]}});
+      cw_fill_addr_o[1]  = cw_fill_addr_o[1] | (addr_i[t] & {LocalW{dout_fill_gnt_q[t]}});
+    end
+  end
+
+  assign cw_fill_o     = fill_q;
+  assign cw_fill_idx_o = fill_idx_q;
+  assign move_trk_o    = {dout_idx, rsp_idx};
 
   // ASSERTIONS
   `WF_ASSERT(a_dout_stable, dout_valid_o && !dout_ready_i |=> dout_valid_o && $stable(dout_trk_o)

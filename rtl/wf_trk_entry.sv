@@ -17,7 +17,10 @@ module wf_trk_entry
     input  alloc_kind_e alloc_kind_i,
     input  req_flit_t   alloc_req_i,
     input  set_t        alloc_set_i,
-    input  logic        alloc_race_i,     // allocated line is the victim committed this cycle
+    // victim race of the allocation made last cycle
+    input  logic        late_race_i,      // this entry took the victim line committed then
+    input  trk_t        late_victim_i,
+    input  logic        late_binv_i,      // this entry is the BINV tracker of that victim
     // lookup results
     input  logic        res_valid_i,
     // Only the trk, outcome, completion and victim fields are used here.
@@ -170,6 +173,7 @@ module wf_trk_entry
   logic wbgo_wait;
   logic binv_data_wait;
   logic binv_poison_want;
+  logic snp_to_seen;
 
   assign res_hit = res_valid_i && res_i.trk == trk_t'(Idx) &&
       (res_i.kind == OP_REQ || res_i.kind == OP_REBUILD);
@@ -196,7 +200,9 @@ module wf_trk_entry
   assign active_binv = phase_q == PH_ACTIVE && binv_q;
   assign wbgo_wait = active_req && cpl_q == CPL_WB_GO && sent_q;
   assign binv_data_wait = active_binv && dirty_q && snp_done_i;
-  assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen && snp_to_q;
+  // The timeout pulse comes with the rise of snp_done_i, so it is taken in that same cycle too.
+  assign snp_to_seen = snp_to_q || snp_timeout_i;
+  assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen && snp_to_seen;
 
   always_comb begin
     dout_req_o = 1'b0;
@@ -238,7 +244,7 @@ module wf_trk_entry
   end
 
   assign rsp_cw_o = rsp_op_o == RSPO_COMP || rsp_op_o == RSPO_COMP_UPG;
-  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !snp_to_q;
+  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !snp_to_seen;
   assign dout_error_o = phase_q == PH_ERROR;
   assign dout_poison_o = phase_q == PH_ERROR || poison_q;
   assign grant_o = (phase_q == PH_ERROR) ? GRANT_I : grant_q;
@@ -274,7 +280,7 @@ module wf_trk_entry
   assign binv_need_o = binv_need_q;
   assign wait_binv_o = phase_q == PH_WAIT_BINV;
   assign parked_o = parked_q;
-  assign rpl_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && !rebuild_q;
+  assign rpl_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && !rebuild_q && !late_race_i;
   assign rebuild_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && rebuild_q;
   assign rd_req_o = rd_need_q;
   assign qry_req_o = phase_q == PH_WAIT_RECOVER && !qry_q;
@@ -475,6 +481,17 @@ module wf_trk_entry
       binv_need_d = 1'b0;
     end
 
+    // A hand-off is kept from the replay arbiter in that cycle, so only an op in the ingress
+    // op register can reach the pipeline and is parked.
+    if (late_race_i) begin
+      phase_d  = PH_WAIT_VICTIM;
+      victim_d = late_victim_i;
+      parked_d = phase_q == PH_ENTRANCE;
+    end
+    if (late_binv_i) begin
+      race_d = 1'b1;
+    end
+
     // NEW BACK-INVALIDATION
     if (binv_hit) begin
       phase_d = PH_ACTIVE;
@@ -508,11 +525,6 @@ module wf_trk_entry
         ALLOC_HANDOFF: phase_d = PH_RPL_READY;
         default:       phase_d = PH_ERROR;
       endcase
-      if (alloc_race_i && alloc_kind_i != ALLOC_ERROR) begin
-        phase_d  = PH_WAIT_VICTIM;
-        victim_d = res_i.binv_trk;
-        parked_d = alloc_kind_i == ALLOC_NEW;
-      end
     end
 
     // Every new transaction starts with clean progress flags.
@@ -629,5 +641,9 @@ module wf_trk_entry
   `WF_ASSERT_NEVER(a_rel_present_idle, rel_present_i && phase_q != PH_RELEASE)
   `WF_ASSERT_NEVER(a_dout_done_unsent, dout_done_i && !sent_q)
   `WF_ASSERT_KNOWN(a_phase_known, phase_q)
+  `WF_ASSERT_NEVER(a_late_race_phase,
+                   late_race_i && phase_q != PH_ENTRANCE && phase_q != PH_RPL_READY)
+  `WF_ASSERT_NEVER(a_late_race_selected, late_race_i && (rpl_sel_q || rpl_load_i))
+  `WF_ASSERT_NEVER(a_late_binv_phase, late_binv_i && !(phase_q == PH_ACTIVE && binv_q))
 
 endmodule
