@@ -291,7 +291,14 @@ def draw(args):
                 if (f"rtl/{module}.sv", str(number)) not in used:
                     pool.setdefault(unit, {"control": [], "data": []})[kind].append(f"{module}:{number}")
 
-    share = quotas({unit: len(pool[unit]["control"]) + len(pool[unit]["data"]) for unit in pool}, args.count)
+    if args.share:
+        # A refill after rows left the table draws a given number of rows per unit.
+        share = {unit: 0 for unit in UNITS}
+        for item in args.share.split(","):
+            unit, number = item.split("=")
+            share[unit] = int(number)
+    else:
+        share = quotas({unit: len(pool[unit]["control"]) + len(pool[unit]["data"]) for unit in pool}, args.count)
     # Odd shares alternate their extra row between control and data to keep the halves even.
     extra = "control"
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
@@ -413,6 +420,7 @@ def main():
     draw_parser = commands.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, required=True)
+    draw_parser.add_argument("--share", help="rows per unit, e.g. tracker_table=2,ras=1")
     run_parser = commands.add_parser("run")
     run_parser.add_argument("--units", nargs="*")
     run_parser.add_argument("--jobs", type=int, default=2)
