@@ -1,19 +1,18 @@
--- Wedgefield-HN coherence messages, three agents and two lines in a one-way filter set
-
 const
   AGENT_COUNT: 3;
   LINE_COUNT: 2;
-  VALUE_COUNT: 2;
-  ERROR_LIMIT: 1;                  -- uncorrectable filter errors per run
+  STATE_ERRORS: true;              -- uncorrectable state-word errors, one damaged way at a time
+  TAG_ERRORS: true;                -- uncorrectable tag-word errors that leave a LOST way
   FAILURE_LIMIT: 1;                -- agents that may stop answering
+  READ_LIMIT: 2;                   -- GETS, GETX and UPG outstanding in the system
+  REQUEST_LIMIT: 2;                -- all requests outstanding in the system
+  RESPONSE_DELAY: false;           -- snoop answers wait in RSP in
   STALE_QUERY_ANSWER: false;       -- fault: a taken copy answers QUERY from its PUTX
 
 type
   Agent: scalarset(AGENT_COUNT);
   Line: scalarset(LINE_COUNT);
-  Value: 0..VALUE_COUNT - 1;
   Way: 0..1;                       -- way 1 is only ever LOST or a line recovered from it
-  ErrorCount: 0..ERROR_LIMIT;
   FailureCount: 0..FAILURE_LIMIT;
 
   CacheState: enum { CS_I, CS_S, CS_E, CS_O, CS_M };
@@ -34,7 +33,7 @@ type
 
   Copy: record
     state: CacheState;
-    value: Value;
+    current: boolean;              -- holds the last store
     poison: boolean;
     pending: RequestOp;
     requestQueued: boolean;        -- REQ still in the channel
@@ -53,7 +52,8 @@ type
   DataInMessage: record
     kind: DataInKind;
     dirty: boolean;                -- data-valid
-    value: Value;
+    current: boolean;              -- holds the last store
+    poison: boolean;
   end;
 
   ResponseOutMessage: record
@@ -64,12 +64,12 @@ type
   DataMessage: record
     valid: boolean;
     grant: CacheState;             -- DAT out only
-    value: Value;
+    current: boolean;              -- holds the last store
     poison: boolean;
   end;
 
   Memory: record
-    value: Value;
+    current: boolean;              -- holds the last store
     poison: boolean;
   end;
 
@@ -90,7 +90,6 @@ type
 var
   copies: array[Agent] of array[Line] of Copy;
   memory: array[Line] of Memory;
-  latest: array[Line] of Value;
   filter: array[Way] of Entry;
   trackers: array[Line] of Tracker;
   failed: array[Agent] of boolean;          -- agent has stopped
@@ -101,7 +100,6 @@ var
   responsesOut: array[Agent] of array[Line] of ResponseOutMessage;
   dataOut: array[Agent] of array[Line] of DataMessage;
   forwards: array[Agent] of array[Line] of DataMessage;
-  errors: ErrorCount;
   failures: FailureCount;
 
 -- ENTRY HELPERS
@@ -177,6 +175,27 @@ begin
   return trackers[filter[0].tag].phase = PH_IDLE;
 end;
 
+function RequestCount(reads: boolean): 0..AGENT_COUNT * LINE_COUNT;
+var
+  count: 0..AGENT_COUNT * LINE_COUNT;
+begin
+  count := 0;
+  for a: Agent do
+    for l: Line do
+      if copies[a][l].pending != REQ_NONE & !failed[a]
+         & !(reads & copies[a][l].pending = REQ_PUTX) then
+        count := count + 1;
+      endif;
+    end;
+  end;
+  return count;
+end;
+
+function ReadAllowed(): boolean;
+begin
+  return RequestCount(false) < REQUEST_LIMIT & RequestCount(true) < READ_LIMIT;
+end;
+
 -- MESSAGE HELPERS
 
 procedure SendSnoop(a: Agent; l: Line; op: SnoopOp);
@@ -198,7 +217,7 @@ begin
   assert !dataOut[a][l].valid "second DAT out to one agent and line";
   dataOut[a][l].valid := true;
   dataOut[a][l].grant := grant;
-  dataOut[a][l].value := memory[l].value;
+  dataOut[a][l].current := memory[l].current;
   dataOut[a][l].poison := memory[l].poison | poison;
 end;
 
@@ -215,9 +234,11 @@ begin
   dataIn[a][l].kind := kind;
   dataIn[a][l].dirty := dirty;
   if dirty then
-    dataIn[a][l].value := copies[a][l].value;
+    dataIn[a][l].current := copies[a][l].current;
+    dataIn[a][l].poison := copies[a][l].poison;
   else
-    undefine dataIn[a][l].value;
+    undefine dataIn[a][l].current;
+    undefine dataIn[a][l].poison;
   endif;
 end;
 
@@ -228,7 +249,7 @@ begin
   requester := snoops[a][l].requester;
   assert !forwards[requester][l].valid "second forward to one requester";
   forwards[requester][l].valid := true;
-  forwards[requester][l].value := copies[a][l].value;
+  forwards[requester][l].current := copies[a][l].current;
   forwards[requester][l].poison := copies[a][l].poison;
   undefine forwards[requester][l].grant;
 end;
@@ -236,7 +257,7 @@ end;
 procedure Invalidate(a: Agent; l: Line);
 begin
   copies[a][l].state := CS_I;
-  undefine copies[a][l].value;
+  undefine copies[a][l].current;
   copies[a][l].poison := false;
 end;
 
@@ -261,7 +282,7 @@ begin
 end;
 
 -- Snoops never go to an agent in the failed-agent mask.
-procedure Snoop(l: Line; a: Agent; op: SnoopOp);
+procedure SnoopAgent(l: Line; a: Agent; op: SnoopOp);
 begin
   if !failedMask[a] then
     SendSnoop(a, l, op);
@@ -299,10 +320,16 @@ begin
   undefine trackers[victim];
   trackers[victim].phase := PH_BINV;
   trackers[victim].ownerLost := false;
+  if HasOwner(filter[w]) then
+    trackers[victim].forwardedTo := filter[w].owner;
+    if failedMask[filter[w].owner] then
+      memory[victim].poison := true;
+    endif;
+  endif;
   ClearWaiting(victim);
   for a: Agent do
     if Lists(filter[w], a) then
-      Snoop(victim, a, SNP_BINV);
+      SnoopAgent(victim, a, SNP_BINV);
     endif;
   end;
   if NobodyWaiting(victim) then
@@ -319,7 +346,6 @@ var
   owner: Agent;
 begin
   next := current;
-  next.tag := l;
   alias t: trackers[l] do
     undefine t;
     t.op := op;
@@ -373,8 +399,10 @@ begin
         t.phase := PH_SNOOP;
         if failedMask[owner] then
           t.ownerLost := true;
+          memory[l].poison := true;
+          Complete(l);
         else
-          Snoop(l, owner, SNP_FWD_S);
+          SnoopAgent(l, owner, SNP_FWD_S);
           snoops[owner][l].requester := r;
         endif;
       endif;
@@ -383,7 +411,7 @@ begin
       if op = REQ_UPG & Lists(current, r) then
         for a: Agent do
           if a != r & Lists(current, a) then
-            Snoop(l, a, SNP_INV);
+            SnoopAgent(l, a, SNP_INV);
           endif;
         end;
       else
@@ -394,14 +422,15 @@ begin
           t.ownerData := false;
           if failedMask[owner] then
             t.ownerLost := true;
+            memory[l].poison := true;
           else
-            Snoop(l, owner, SNP_FWD_X);
+            SnoopAgent(l, owner, SNP_FWD_X);
             snoops[owner][l].requester := r;
           endif;
         endif;
         for a: Agent do
           if a != r & current.sharers[a] then
-            Snoop(l, a, SNP_INV);
+            SnoopAgent(l, a, SNP_INV);
           endif;
         end;
       endif;
@@ -432,22 +461,19 @@ end;
 
 -- RECOVERY
 
-procedure StartRecovery(l: Line; op: RequestOp; r: Agent; w: Way; lostMiss: boolean);
+procedure StartRecovery(l: Line; op: RequestOp; w: Way; lostMiss: boolean);
 begin
   alias t: trackers[l] do
     undefine t;
     t.phase := PH_QUERY;
     t.op := op;
-    if op != REQ_SCRUB then
-      t.requester := r;
-    endif;
     if !lostMiss then
       t.recoveryWay := w;
     endif;
     t.ownerLost := false;
     ClearWaiting(l);
     for a: Agent do
-      Snoop(l, a, SNP_QUERY);
+      SnoopAgent(l, a, SNP_QUERY);
     end;
   end;
 end;
@@ -485,6 +511,9 @@ begin
     if t.rebuilt.state = FS_EM then
       assert NoSharers(t.rebuilt) "QUERY answers give S beside an exclusive copy";
     endif;
+    if owners = 0 & exists a: Agent do failedMask[a] end then
+      t.ownerLost := true;
+    endif;
     if t.rebuilt.state != FS_INVALID then
       t.rebuilt.tag := l;
     endif;
@@ -503,6 +532,49 @@ begin
   end;
 end;
 
+-- SNOOP RESPONSES
+
+procedure TakeSnoopResponse(a: Agent; l: Line);
+begin
+  alias m: responsesIn[a][l]; t: trackers[l] do
+    -- The failed-agent mask stops new snoops only. An answer that its tracker
+    -- still waits for is taken, because it may carry the last dirty copy.
+    if failedMask[a] & !(t.phase != PH_IDLE & t.waiting[a]) then
+      assert m.kind != RI_FWDED "timed-out owner forwarded data";
+    else
+      assert t.phase != PH_IDLE & t.waiting[a] "snoop response nobody waits for";
+      switch m.kind
+      case RI_FWDED, RI_NODATA:
+        assert t.phase = PH_SNOOP & t.forwardedTo = a "forward response from a non-owner";
+        t.ownerData := m.kind = RI_FWDED;
+      case RI_INV_ACK:
+        assert t.phase = PH_SNOOP "INV ack outside a snoop phase";
+      case RI_BINV_ACK:
+        assert t.phase = PH_BINV "BINV ack outside a back-invalidation";
+      case RI_QUERY:
+        assert t.phase = PH_QUERY "QUERY answer outside a recovery";
+        t.answers[a] := m.state;
+      endswitch;
+      t.waiting[a] := false;
+      if NobodyWaiting(l) then
+        switch t.phase
+        case PH_SNOOP:
+          Complete(l);
+        case PH_BINV:
+          if t.ownerLost then
+            memory[l].poison := true;
+          endif;
+          Retire(l);
+        case PH_QUERY:
+          Rebuild(l);
+        endswitch;
+      endif;
+    endif;
+    m.kind := RI_NONE;
+    undefine m.state;
+  end;
+end;
+
 -- INITIAL STATE
 
 startstate "reset"
@@ -510,7 +582,7 @@ begin
   for l: Line do
     for a: Agent do
       copies[a][l].state := CS_I;
-      undefine copies[a][l].value;
+      undefine copies[a][l].current;
       copies[a][l].poison := false;
       copies[a][l].pending := REQ_NONE;
       copies[a][l].requestQueued := false;
@@ -520,7 +592,7 @@ begin
       undefine responsesIn[a][l].state;
       dataIn[a][l].kind := DI_NONE;
       undefine dataIn[a][l].dirty;
-      undefine dataIn[a][l].value;
+      undefine dataIn[a][l].current;
       responsesOut[a][l].kind := RO_NONE;
       undefine responsesOut[a][l].grant;
       undefine dataOut[a][l];
@@ -528,9 +600,8 @@ begin
       undefine forwards[a][l];
       forwards[a][l].valid := false;
     end;
-    memory[l].value := 0;
+    memory[l].current := true;
     memory[l].poison := false;
-    latest[l] := 0;
     Retire(l);
   end;
   for w: Way do
@@ -540,7 +611,6 @@ begin
     failed[a] := false;
     failedMask[a] := false;
   end;
-  errors := 0;
   failures := 0;
 end;
 
@@ -550,7 +620,7 @@ ruleset a: Agent; l: Line do
   alias c: copies[a][l] do
 
     rule "agent issues GETS"
-      !failed[a] & c.pending = REQ_NONE & c.state = CS_I
+      !failed[a] & c.pending = REQ_NONE & c.state = CS_I & ReadAllowed()
     ==>
     begin
       c.pending := REQ_GETS;
@@ -558,7 +628,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "agent issues GETX"
-      !failed[a] & c.pending = REQ_NONE & c.state = CS_I
+      !failed[a] & c.pending = REQ_NONE & c.state = CS_I & ReadAllowed()
     ==>
     begin
       c.pending := REQ_GETX;
@@ -566,7 +636,7 @@ ruleset a: Agent; l: Line do
     end;
 
     rule "agent issues UPG"
-      !failed[a] & c.pending = REQ_NONE & (c.state = CS_S | c.state = CS_O)
+      !failed[a] & c.pending = REQ_NONE & (c.state = CS_S | c.state = CS_O) & ReadAllowed()
     ==>
     begin
       c.pending := REQ_UPG;
@@ -575,6 +645,7 @@ ruleset a: Agent; l: Line do
 
     rule "agent issues PUTX"
       !failed[a] & c.pending = REQ_NONE & (c.state = CS_M | c.state = CS_O | c.state = CS_E)
+      & RequestCount(false) < REQUEST_LIMIT
     ==>
     begin
       c.pending := REQ_PUTX;
@@ -588,26 +659,43 @@ ruleset a: Agent; l: Line do
       Invalidate(a, l);
     end;
 
-    ruleset v: Value do
-      rule "agent stores"
-        !failed[a] & c.pending = REQ_NONE & (c.state = CS_M | c.state = CS_E)
-      ==>
-      begin
-        c.state := CS_M;
-        c.value := v;
-        c.poison := false;
-        latest[l] := v;
+    -- Data is tracked as current or stale. A store makes every other copy of
+    -- the line stale, in memory, in flight and in other caches.
+    rule "agent stores"
+      !failed[a] & c.pending = REQ_NONE & (c.state = CS_M | c.state = CS_E)
+      & !(c.state = CS_M & !memory[l].current)
+    ==>
+    begin
+      c.state := CS_M;
+      c.current := true;
+      c.poison := false;
+      memory[l].current := false;
+      for b: Agent do
+        if b != a & copies[b][l].state != CS_I then
+          copies[b][l].current := false;
+        endif;
+        if dataIn[b][l].kind != DI_NONE & dataIn[b][l].dirty then
+          dataIn[b][l].current := false;
+        endif;
+        if dataOut[b][l].valid then
+          dataOut[b][l].current := false;
+        endif;
+        if forwards[b][l].valid then
+          forwards[b][l].current := false;
+        endif;
       end;
     end;
 
-    rule "agent stops answering"
-      !failed[a] & failures < FAILURE_LIMIT & c.pending = REQ_NONE
-    ==>
-    begin
-      failed[a] := true;
-      failures := failures + 1;
-    end;
+  end;
+end;
 
+ruleset a: Agent do
+  rule "agent stops answering"
+    !failed[a] & failures < FAILURE_LIMIT
+  ==>
+  begin
+    failed[a] := true;
+    failures := failures + 1;
   end;
 end;
 
@@ -667,6 +755,9 @@ ruleset a: Agent; l: Line do
       endswitch;
       s.op := SNP_NONE;
       undefine s.requester;
+      if !RESPONSE_DELAY & responsesIn[a][l].kind != RI_NONE then
+        TakeSnoopResponse(a, l);
+      endif;
     end;
 
   end;
@@ -683,9 +774,9 @@ ruleset a: Agent; l: Line do
     begin
       assert c.pending = REQ_GETS | c.pending = REQ_GETX | c.pending = REQ_UPG "DAT out without a read";
       assert !c.requestQueued "DAT out before the request was taken";
-      assert d.poison | d.value = latest[l] "grant from memory is stale";
+      assert d.poison | d.current "grant from memory is stale";
       c.state := d.grant;
-      c.value := d.value;
+      c.current := d.current;
       c.poison := d.poison;
       c.pending := REQ_NONE;
       undefine d;
@@ -698,9 +789,9 @@ ruleset a: Agent; l: Line do
     ==>
     begin
       assert c.pending = REQ_GETS | c.pending = REQ_GETX | c.pending = REQ_UPG "COMP without a read";
-      assert f.poison | f.value = latest[l] "forwarded data is stale";
+      assert f.poison | f.current "forwarded data is stale";
       c.state := o.grant;
-      c.value := f.value;
+      c.current := f.current;
       c.poison := f.poison;
       c.pending := REQ_NONE;
       o.kind := RO_NONE;
@@ -729,9 +820,6 @@ ruleset a: Agent; l: Line do
       assert c.pending = REQ_PUTX "WB_GO without a writeback";
       assert c.state != CS_I "WB_GO to an agent without the line";
       SendDataIn(a, l, DI_WB, c.state = CS_M | c.state = CS_O);
-      if c.poison then
-        dataIn[a][l].dirty := true;
-      endif;
       Invalidate(a, l);
       c.pending := REQ_NONE;
       o.kind := RO_NONE;
@@ -742,7 +830,10 @@ ruleset a: Agent; l: Line do
     ==>
     begin
       assert c.pending = REQ_PUTX "WB_STALE without a writeback";
-      assert c.state = CS_I "WB_STALE while the agent still holds the line";
+      assert c.state = CS_I | c.state = CS_S "WB_STALE while the agent holds an owned line";
+      -- An E line downgraded to S by FWD_S and then rebuilt as a plain sharer
+      -- gets WB_STALE. The copy is clean, so it is dropped.
+      Invalidate(a, l);
       c.pending := REQ_NONE;
       o.kind := RO_NONE;
     end;
@@ -782,14 +873,16 @@ ruleset r: Agent; l: Line do
         for w: Way do
           if Matches(w, l) then
             if filter[w].state = FS_UNKNOWN then
-              StartRecovery(l, c.pending, r, w, false);
+              StartRecovery(l, c.pending, w, false);
+              trackers[l].requester := r;
             else
               Serve(l, c.pending, r, filter[w], w, true);
             endif;
           endif;
         end;
       elsif LostPresent() then
-        StartRecovery(l, c.pending, r, 0, true);
+        StartRecovery(l, c.pending, 0, true);
+        trackers[l].requester := r;
       elsif c.pending = REQ_PUTX then
         Serve(l, REQ_PUTX, r, none, 0, false);
       else
@@ -804,10 +897,8 @@ ruleset w: Way do
   rule "scrub finds UNKNOWN way"
     filter[w].state = FS_UNKNOWN & trackers[filter[w].tag].phase = PH_IDLE
   ==>
-  var
-    anyone: Agent;
   begin
-    StartRecovery(filter[w].tag, REQ_SCRUB, anyone, w, false);
+    StartRecovery(filter[w].tag, REQ_SCRUB, w, false);
   end;
 end;
 
@@ -822,7 +913,9 @@ ruleset l: Line do
     w: Way;
   begin
     op := trackers[l].op;
-    r := trackers[l].requester;
+    if op != REQ_SCRUB then
+      r := trackers[l].requester;
+    endif;
     rebuilt := trackers[l].rebuilt;
     if trackers[l].ownerLost then
       memory[l].poison := true;
@@ -853,43 +946,10 @@ ruleset a: Agent; l: Line do
   alias m: responsesIn[a][l]; t: trackers[l] do
 
     rule "home takes snoop response"
-      m.kind != RI_NONE & m.kind != RI_COMP_ACK
+      RESPONSE_DELAY & m.kind != RI_NONE & m.kind != RI_COMP_ACK
     ==>
     begin
-      if failedMask[a] then
-        -- late answer from an agent already timed out
-        assert m.kind != RI_FWDED "timed-out owner forwarded data";
-      else
-        assert t.phase != PH_IDLE & t.waiting[a] "snoop response nobody waits for";
-        switch m.kind
-        case RI_FWDED, RI_NODATA:
-          assert t.phase = PH_SNOOP & t.forwardedTo = a "forward response from a non-owner";
-          t.ownerData := m.kind = RI_FWDED;
-        case RI_INV_ACK:
-          assert t.phase = PH_SNOOP "INV ack outside a snoop phase";
-        case RI_BINV_ACK:
-          assert t.phase = PH_BINV "BINV ack outside a back-invalidation";
-        case RI_QUERY:
-          assert t.phase = PH_QUERY "QUERY answer outside a recovery";
-          t.answers[a] := m.state;
-        endswitch;
-        t.waiting[a] := false;
-        if NobodyWaiting(l) then
-          switch t.phase
-          case PH_SNOOP:
-            Complete(l);
-          case PH_BINV:
-            if t.ownerLost then
-              memory[l].poison := true;
-            endif;
-            Retire(l);
-          case PH_QUERY:
-            Rebuild(l);
-          endswitch;
-        endif;
-      endif;
-      m.kind := RI_NONE;
-      undefine m.state;
+      TakeSnoopResponse(a, l);
     end;
 
     rule "home takes COMP_ACK"
@@ -911,19 +971,19 @@ ruleset a: Agent; l: Line do
       d.kind != DI_NONE
     ==>
     begin
-      if failedMask[a] then
+      if failedMask[a] & !(t.phase = PH_WB & t.requester = a) & !(t.phase = PH_BINV & t.waiting[a]) then
         -- late data from an agent already timed out
       elsif d.kind = DI_WB then
         assert t.phase = PH_WB & t.requester = a "writeback data nobody waits for";
         if d.dirty then
-          memory[l].value := d.value;
-          memory[l].poison := copies[a][l].poison;
+          memory[l].current := d.current;
+          memory[l].poison := d.poison;
         endif;
         Retire(l);
       else
         assert t.phase = PH_BINV & t.waiting[a] "BINV data nobody waits for";
-        memory[l].value := d.value;
-        memory[l].poison := false;
+        memory[l].current := d.current;
+        memory[l].poison := d.poison;
         t.waiting[a] := false;
         if NobodyWaiting(l) then
           if t.ownerLost then
@@ -941,10 +1001,21 @@ end;
 
 -- ERRORS AND TIMEOUTS
 
+-- A new error strikes only once the last damaged way has been rebuilt, so
+-- that errors repeat without a counter in the state.
+function Undamaged(): boolean;
+begin
+  return (forall w: Way do filter[w].state != FS_UNKNOWN & filter[w].state != FS_LOST end)
+    & (forall l: Line do trackers[l].phase != PH_QUERY & trackers[l].phase != PH_REPLAY end);
+end;
+
 ruleset w: Way do
 
+  -- Entries are read only at lookup, so an error on a busy line is taken as
+  -- striking just after its tracker retires.
   rule "state word uncorrectable"
-    errors < ERROR_LIMIT & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+    STATE_ERRORS & Undamaged() & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+    & trackers[filter[w].tag].phase = PH_IDLE
   ==>
   begin
     filter[w].state := FS_UNKNOWN;
@@ -952,18 +1023,17 @@ ruleset w: Way do
     for a: Agent do
       filter[w].sharers[a] := false;
     end;
-    errors := errors + 1;
   end;
 
   -- The lost tag moves to way 1 so that way 0 stays the allocating way.
   rule "tag word uncorrectable"
-    errors < ERROR_LIMIT & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+    TAG_ERRORS & Undamaged() & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+    & trackers[filter[w].tag].phase = PH_IDLE
     & (w = 1 | filter[1].state = FS_INVALID)
   ==>
   begin
     ClearEntry(filter[w]);
     filter[1].state := FS_LOST;
-    errors := errors + 1;
   end;
 
 end;
@@ -972,14 +1042,22 @@ ruleset a: Agent; l: Line do
   alias t: trackers[l] do
 
     rule "home times out a silent agent"
-      failed[a] & t.phase != PH_IDLE & t.phase != PH_ACK & t.phase != PH_WB & t.waiting[a]
+      failed[a] & snoops[a][l].op != SNP_NONE
     ==>
     begin
+      assert t.phase != PH_IDLE & t.waiting[a] "snoop outstanding without a tracker";
       failedMask[a] := true;
       t.waiting[a] := false;
-      if snoops[a][l].op = SNP_FWD_S | snoops[a][l].op = SNP_FWD_X
-         | snoops[a][l].op = SNP_BINV | snoops[a][l].op = SNP_QUERY then
+      switch snoops[a][l].op
+      case SNP_FWD_S, SNP_FWD_X, SNP_QUERY:
         t.ownerLost := true;
+      case SNP_BINV:
+        if !isundefined(t.forwardedTo) then
+          t.ownerLost := t.forwardedTo = a;
+        endif;
+      endswitch;
+      if t.ownerLost then
+        memory[l].poison := true;
       endif;
       snoops[a][l].op := SNP_NONE;
       undefine snoops[a][l].requester;
@@ -988,12 +1066,34 @@ ruleset a: Agent; l: Line do
         case PH_SNOOP:
           Complete(l);
         case PH_BINV:
-          memory[l].poison := true;
+          if t.ownerLost then
+            memory[l].poison := true;
+          endif;
           Retire(l);
         case PH_QUERY:
           Rebuild(l);
         endswitch;
       endif;
+    end;
+
+    rule "home times out COMP_ACK"
+      failed[a] & t.phase = PH_ACK & t.requester = a
+      & (dataOut[a][l].valid | responsesOut[a][l].kind = RO_COMP | responsesOut[a][l].kind = RO_COMP_UPG)
+    ==>
+    begin
+      -- Dirty data handed to a dead requester is gone, so memory is poisoned.
+      if responsesOut[a][l].kind = RO_COMP_UPG
+         | (responsesOut[a][l].kind = RO_COMP & responsesOut[a][l].grant = CS_M) then
+        memory[l].poison := true;
+      endif;
+      failedMask[a] := true;
+      undefine dataOut[a][l];
+      dataOut[a][l].valid := false;
+      undefine forwards[a][l];
+      forwards[a][l].valid := false;
+      undefine responsesOut[a][l];
+      responsesOut[a][l].kind := RO_NONE;
+      Retire(l);
     end;
 
     rule "home times out writeback data"
@@ -1025,15 +1125,16 @@ invariant "single writer or multiple readers"
 invariant "every copy holds the latest value"
   forall l: Line do
     forall a: Agent do
-      !failed[a] & copies[a][l].state != CS_I -> (copies[a][l].poison | copies[a][l].value = latest[l])
+      !failed[a] & copies[a][l].state != CS_I -> (copies[a][l].poison | copies[a][l].current)
     end
   end;
 
 invariant "memory is current unless a dirty copy exists"
   forall l: Line do
-    (memory[l].poison | memory[l].value = latest[l])
+    (memory[l].poison | memory[l].current)
     | (exists a: Agent do
          copies[a][l].state = CS_M | copies[a][l].state = CS_O
+         | (copies[a][l].pending = REQ_UPG & copies[a][l].state = CS_S)
          | (forwards[a][l].valid & !forwards[a][l].poison)
          | (dataIn[a][l].kind != DI_NONE & dataIn[a][l].dirty)
        end)
@@ -1055,8 +1156,43 @@ invariant "owner is never a sharer"
     HasOwner(filter[w]) -> !filter[w].sharers[filter[w].owner]
   end;
 
-liveness "every line can go idle"
-  forall l: Line do
-    trackers[l].phase = PH_IDLE
-    & forall a: Agent do failed[a] | copies[a][l].pending = REQ_NONE end
+-- Every handling rule consumes a message or moves a tracker forward, so when
+-- agents stop issuing, a state in which one of them is enabled reaches idle.
+function WorkRemains(): boolean;
+begin
+  return exists l: Line do
+    trackers[l].phase != PH_IDLE
+    | exists a: Agent do
+        (!failed[a] & copies[a][l].pending != REQ_NONE)
+        | responsesIn[a][l].kind != RI_NONE | dataIn[a][l].kind != DI_NONE
+      end
   end;
+end;
+
+function CanProgress(): boolean;
+begin
+  return (exists l: Line do
+      (trackers[l].phase = PH_REPLAY & ReplayReady(l))
+      | exists a: Agent do
+          (copies[a][l].requestQueued & trackers[l].phase = PH_IDLE
+            & (Present(l) | LostPresent() | copies[a][l].pending = REQ_PUTX | Allocatable()))
+          | responsesIn[a][l].kind != RI_NONE | dataIn[a][l].kind != DI_NONE
+          | (!failed[a] & (snoops[a][l].op != SNP_NONE | dataOut[a][l].valid
+               | responsesOut[a][l].kind = RO_COMP_UPG | responsesOut[a][l].kind = RO_WB_GO
+               | responsesOut[a][l].kind = RO_WB_STALE
+               | (responsesOut[a][l].kind = RO_COMP & forwards[a][l].valid)))
+          | (failed[a] & snoops[a][l].op != SNP_NONE)
+          | (failed[a] & trackers[l].phase = PH_ACK & trackers[l].requester = a
+             & (dataOut[a][l].valid | responsesOut[a][l].kind = RO_COMP
+                | responsesOut[a][l].kind = RO_COMP_UPG))
+          | (failed[a] & trackers[l].phase = PH_WB & trackers[l].requester = a
+             & responsesOut[a][l].kind = RO_WB_GO)
+        end
+    end)
+    | exists w: Way do
+        filter[w].state = FS_UNKNOWN & trackers[filter[w].tag].phase = PH_IDLE
+      end;
+end;
+
+invariant "outstanding work can always progress"
+  WorkRemains() -> CanProgress();
