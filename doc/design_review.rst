@@ -27,55 +27,55 @@ Findings
      - An op waiting for a back-invalidation tracker wakes when any entry that can serve one
        frees; a waiting back-invalidation takes a freed general entry before ingress; eight
        reserved back-invalidation trackers in the large build.
-     - ``make model`` (pipeline model, no deadlock); top-level test not yet written
+     - ``make model`` (pipeline model, no deadlock); ``top_binv_all_busy``, ``top_large_binv_all_busy``
    * - 2
      - A BINV tracker retires while its waiter finds no general tracker; a new request to the line
        passes the CAM, takes a tracker, and both proceed, ending with E and M in two agents.
      - data corruption
      - The CAM holds a line until no tracker, completion-wait entry or waiter holds it, and the
        hand-off to the oldest waiter is atomic and keeps set and way busy.
-     - ``make model`` (pipeline model, one op per line); top-level test not yet written
+     - ``make model`` (pipeline model, one op per line); ``top_victim_live_tracker``, ``top_hot_lines``
    * - 3
      - An op sent back at commit gave up its tracker and released the requests queued behind it;
        one of them read stale memory and got M while the victim's owner still held M.
      - data corruption, deadlock
      - A sent-back op keeps its tracker and replays when the BINV tracker of its line retires;
        the requests behind it stay queued.
-     - ``make model`` (pipeline model, order); top-level test not yet written
+     - ``make model`` (pipeline model, order); ``top_set_all_held``, ``top_victim_race``
    * - 4
      - A request passed the CAM, lost the pipeline entrance twice, issued after an older op
        committed its line as a victim, allocated it and got E while the old owner was still M.
      - data corruption
      - Every committed victim is matched against every op that passed the CAM and has not
        committed, including those waiting at the entrance.
-     - ``make model`` (pipeline model, victim race); top-level test not yet written
+     - ``make model`` (pipeline model, victim race); ``top_victim_race``, ``top_large_victim_race``
    * - 5
      - Large build, owner in O and its coarse group set; a UPG served as GETX sent INV and FWD_X
        to the owner, which dropped its dirty data before the forward arrived.
      - data corruption
      - The owner is never in the sharer field, and INV masks leave out the owner when it is sent a
        forward.
-     - ``make model`` (message model); pipeline unit test of the mask rows
+     - ``make model`` (message model); pipeline unit test of the mask rows; ``top_large_coarse_owner_group``
    * - 6
      - Tag or state error on the entry of an M line; the owner's PUTX triggered recovery, the
        QUERY left the owner out, nobody answered, and WB_STALE discarded the dirty data.
      - data corruption
      - QUERY goes to every agent that has not failed, the requester included.
-     - ``make model`` (message model); top-level test not yet written
+     - ``make model`` (message model); ``top_ue_state_m_line``, ``top_large_ue_state_m_line``
    * - 7
      - A QUERY timeout counted as an I answer; the rebuild found no holder, the requester got E
        with stale memory, and the real owner stayed uncovered.
      - data corruption
      - A timeout declares the agent failed, its later responses are dropped, and a BINV or QUERY
        timeout writes the line to memory poisoned.
-     - top-level test not yet written
+     - ``top_timeout_query``, ``top_timeout_binv``
    * - 8
      - LOST ways were never reclaimed, so one error cost a broadcast on every later miss in its set
        and the 90% figure failed after about 200,000 requests.
      - performance
      - One SECDED-protected parity word per set rebuilds a single lost tag; LOST only when two
        ways of a set lose their tags.
-     - pipeline unit test (tag-word rebuild); error-rate run not yet written
+     - pipeline unit test (tag-word rebuild); ``top_ue_tag_one``; ``make perf`` (``perf_large_err_rate``)
    * - 9
      - A misrouted PUTX answered WB_STALE made the owner drop dirty data that its real home later
        read stale.
@@ -89,14 +89,14 @@ Findings
      - performance
      - A read tracker is freed when its completion is sent, and a completion-wait entry keeps the
        line blocked until COMP_ACK.
-     - throughput run not yet written
+     - ``make perf`` (``perf_large_throughput``)
    * - 11
      - Decision, sharer update, re-encode and write setup in one stage was about 31 gate levels,
        and the 64-way issue arbiter about 27.
      - timing
      - Sharer update, re-encode and RAM write moved to a stage after commit with the bypass
        extended; the first AR or snoop issues from the committed result.
-     - synthesis not yet run
+     - ``make synth`` (the latest path is listed in the known issues of the README)
    * - 12
      - Small build: every way of one set held by completion-wait entries, a waiter for each of
        those lines filling the wait queue, and every general tracker taken by a request to the
@@ -106,7 +106,7 @@ Findings
      - One hand-off tracker that only a waiter already holding its line may take. That waiter
        hits its way, completes and releases it, so the set always moves.
      - ``make model`` (pipeline model, deadlocks with no hand-off tracker, passes with one);
-       top-level test not yet written
+       ``top_handoff_deadlock``
    * - 13
      - An agent already failed holds line A in M. A's entry turns UNKNOWN; QUERY skips the failed
        agent, nobody reports ownership, and the requester gets stale memory in E. Evicting A has
@@ -114,14 +114,14 @@ Findings
      - data corruption
      - A failed agent counts as timed out wherever it is the owner of a BINV, and a recovery in
        which no agent reports ownership while any agent is failed writes the line poisoned.
-     - not built yet; test not yet written
+     - not built yet; no test yet
    * - 14
      - A requester fails after its DAT was sent and before its COMP_ACK; the completion-wait entry
        never frees, later requests to the line fill the wait queue and stall every agent.
      - hang
-     - COMP_ACK is bounded by the snoop timeout; declaring an agent failed releases its
-       completion-wait entries.
-     - not built yet; test not yet written
+     - COMP_ACK is bounded by the snoop timeout, and its timeout releases the line and declares
+       the agent failed.
+     - ``top_timeout_comp_ack``
    * - 15
      - During recovery an agent whose copy was taken by FWD_X, with its PUTX still outstanding,
        reports M; if chosen as owner its stale data is written and the entry dropped while the
@@ -129,21 +129,21 @@ Findings
      - data corruption
      - An agent whose copy was taken by FWD_X, INV or BINV answers QUERY with I even while its
        PUTX is outstanding.
-     - ``make model`` (message model, crossing included); top-level test not yet written
+     - ``make model`` (message model, crossing included); ``top_putx_cross_fwd_x``
    * - 16
      - A write error on W1 is followed by the poisoned rewrite of W1 after a newer good write W2 of
        the same line, leaving poison in place of the last store.
      - data corruption
      - A write is not issued while an older write of the same line waits for its B response or
        its poisoned rewrite.
-     - memory-path smoke test only; top-level test not yet written
+     - ``top_axi_wr_err``; the two-write case has no top-level test yet
    * - 17
      - A reset in mid-traffic with reads outstanding: stale R beats for an old ARID complete a new
        request of the same tracker after the sweep.
      - data corruption
      - The DRAM controller's AXI port must be reset with the slice or drained before reset; the
        specification states it and the testbench resets its memory model with the slice.
-     - top-level reset test
+     - ``top_reset_mid``, ``top_reset_first_access``
    * - 18
      - Pipeline model: a request enters the wait queue in the cycle its line's last holder retires
        and is left waiting behind a holder that no longer exists.
@@ -175,3 +175,31 @@ Findings
      - hang
      - The CAM records a holder's way only while its line is resident in it.
      - ``make model`` (pipeline model); pipeline unit test of the result's way-valid flag
+   * - 23
+     - Message model: a requester that received dirty forwarded data fails before COMP_ACK; memory
+       is stale and unpoisoned, and a later read of the line gets stale data.
+     - data corruption
+     - COMP_ACK is timed out. Poisoning memory when the unacknowledged completion carried
+       ownership is not built yet.
+     - ``make model`` (message model, failure run); ``top_timeout_comp_ack`` covers the timeout only
+   * - 24
+     - Message model: an agent answers a BINV with dirty data and is then declared failed on another
+       line; the home drops its answer, so the dirty data is lost.
+     - data loss, contained
+     - None yet. The BINV then times out and the line is written poisoned, so no stale data is
+       read. Taking answers that a tracker still waits for would keep the data.
+     - ``top_timeout_binv`` (poison path)
+   * - 25
+     - Message model: an E line with a PUTX outstanding is downgraded by FWD_S, the entry turns
+       UNKNOWN, and the rebuild lists the agent as a sharer; its PUTX then gets WB_STALE while it
+       still holds a clean S copy.
+     - coverage hole
+     - On WB_STALE the agent drops whatever copy it still holds; the interface specification says
+       so.
+     - ``make model`` (message model, crossing run)
+   * - 26
+     - Message model: a LOST way whose line has no holders is never reclaimed; a set whose ways are
+       all LOST stalls every miss without holders.
+     - hang
+     - None yet; listed as a known issue.
+     - ``make model`` avoids it with a second way; no test yet

@@ -234,7 +234,8 @@ Agent obligations
 -----------------
 
 Agents hold each line in M, O, E, S or I and keep at most one request outstanding per line, PUTX
-included. E may become M silently. S and E lines may be dropped silently. M and O lines leave
+included. While a request to a line is outstanding, the agent neither drops nor stores to that line
+silently. E may become M silently. S and E lines may be dropped silently. M and O lines leave
 only by PUTX (or a snoop), and E lines may also be written back by PUTX.
 
 Agents answer every snoop at once from their stable state, even with a request of their own to
@@ -297,8 +298,10 @@ Completion at the requester:
   either order), installs the grant and sends COMP_ACK with the COMP's htag.
 * COMP_UPG: the agent, still holding S or O, becomes M and sends COMP_ACK.
 * WB_GO: the agent sends its line as two DAT-in beats with the htag of WB_GO and goes to I. It
-  sets ``data_valid`` to 0 when the line is clean (E), and then memory is not written. No COMP_ACK.
-* WB_STALE: the agent's copy was taken while its PUTX waited; it is already in I and sends nothing.
+  sets ``data_valid`` to 0 when the line is clean (E, or S after an E line was downgraded by
+  FWD_S), and then memory is not written. No COMP_ACK.
+* WB_STALE: the agent's copy was taken or downgraded while its PUTX waited. It drops whatever
+  copy it still holds (only a clean S copy is possible) and sends nothing.
 * WB_ERR: the request was misrouted; the agent keeps its line.
 
 WB_GO, WB_STALE and WB_ERR carry grant I and name the tracker in their htag.

@@ -74,3 +74,52 @@ make lint test elab
 - `make mutants`: the mutant table `dv/mutants/table.tsv` for the units whose tests pass.
 - `make synth`: synthesis of both builds at the slow corner, reports in `build/synth/`.
 - `make model`: the rumur protocol models (outside CI).
+
+CI runs `make lint test elab mutants` and then `make test SIM=verilator`, which runs the same
+tests in Verilator.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Unloaded latency, REQ to ARVALID on a filter miss | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
+| Unloaded latency, REQ to SNP on a filter hit | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
+| Random reads to distinct lines, large build, filter full, 80-cycle memory | at least 0.45 lines per cycle | 0.469 | `make perf` (`perf_large_throughput`) |
+| The same with one injected double-bit filter error per 1,000 requests or more | at least 90% of clean | 0.442, 94.4% of clean | `make perf` (`perf_large_err_rate`) |
+| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -118.9 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +10 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 114,619, 18,588, 26, 51,859 um2 | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -334.5 ps | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +7 ps | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | 278,774, 37,507, 66, 174,126 um2 | `make synth` |
+| Tests | all pass | 80 passed, 3 known issues, in both simulators | `make test`, `make test SIM=verilator` |
+| Protocol models | no error | every run passes; see the model notes for sizes and cuts | `make model` (outside CI) |
+
+The throughput test measures 8,000 cycles after the filter is full, with the fabric latencies of
+the architecture note. The slack of the netlist moves by up to about 200 ps between synthesis runs
+of the same RTL, because it is timed before any buffering. No layout has been run.
+
+## Known issues
+
+- `top_ue_state_scrub` fails: the scrubber logs an uncorrectable state-word error but starts no
+  recovery, so the UNKNOWN entry waits for the next request to its line. The reserved recovery
+  trackers are therefore never used.
+- `top_ue_tag_two` fails: the injection registers cannot damage two tag words of one set, because
+  every write of a set repairs it first, so the LOST broadcast path is reached only by the pipeline
+  unit test.
+- `top_inj_repeat_period` fails: it expects one injection per PERIOD cycles, while repeat mode
+  counts filter row writes and injects at most once every three cycles.
+- A failed agent that owned a line is not treated as timed out when its line is evicted or
+  recovered, so that line is not written poisoned (design review finding 13).
+- Poisoning memory when a requester fails before acknowledging a completion that carried ownership
+  is not built (finding 23).
+- Answers that a tracker still waits for are dropped once their agent is declared failed; the line
+  is then written poisoned instead of keeping the data (finding 24).
+- A LOST way whose line has no holders is never reclaimed, so a set whose ways are all LOST stalls
+  every miss without holders (finding 26).
+- Timing: both builds still miss 2.352 ns on the netlist, after two attempts on each failing path
+  (best figures: small -26.4 ps and large -375.6 ps in earlier runs, -118.9 ps and -334.5 ps now).
+  The latest paths run from the request FIFO heads into the wait queue and tracker allocation, and
+  from the filter's bank select into the C stage.
+- Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
+- Line and branch coverage and the formal proofs are not built.
