@@ -156,7 +156,8 @@ Findings
        line passes the CAM; the request runs beside the back-invalidation.
      - data corruption
      - The victim is also matched against the allocation of that same cycle.
-     - ``make model`` (pipeline model); ``top_victim_race`` where listed in the tests
+     - ``make model`` (pipeline model); ``top_victim_race`` and ``top_large_victim_race`` (not
+       shown to hit this exact cycle)
    * - 20
      - Pipeline model: an op finds no free way in the cycle the holders of its set retire, and then
        waits for a retirement that has already happened.

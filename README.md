@@ -121,5 +121,6 @@ of the same RTL, because it is timed before any buffering. No layout has been ru
   (best figures: small -26.4 ps and large -375.6 ps in earlier runs, -118.9 ps and -334.5 ps now).
   The latest paths run from the request FIFO heads into the wait queue and tracker allocation, and
   from the filter's bank select into the C stage.
+- The write-after-write hold after a write error (design review finding 16) has no test yet.
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
