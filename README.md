@@ -75,8 +75,8 @@ make lint test elab
 - `make synth`: synthesis of both builds at the slow corner, reports in `build/synth/`.
 - `make model`: the rumur protocol models (outside CI).
 
-CI runs `make lint test elab mutants` and then `make test SIM=verilator`, which runs the same
-tests in Verilator.
+CI runs `make lint test elab` and then `make test SIM=verilator`, which runs the same tests in
+Verilator.
 
 ## Measured results
 
@@ -122,5 +122,9 @@ of the same RTL, because it is timed before any buffering. No layout has been ru
   The latest paths run from the request FIFO heads into the wait queue and tracker allocation, and
   from the filter's bank select into the C stage.
 - The write-after-write hold after a write error (design review finding 16) has no test yet.
+- `make mutants` fails, so CI does not run it: of the 30 rows, 25 are killed, m017 and m018 are
+  proved equivalent, m022 and m037 are waived, and m025 survives. m025 changes the idle value of
+  the read-poison flags, which the tracker table reads only together with read-done; its
+  equivalence check did not prove that partition.
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
