@@ -108,6 +108,7 @@ module wf_apb_regs
   localparam int unsigned DbgUncorrBit = 30;
   localparam int unsigned DbgOwnerLsb = 8;
   localparam int unsigned DbgOwnerW = 6;
+  localparam int unsigned DbgLostCountLsb = 16;
   localparam int unsigned DbgSharersW = 29;
   localparam int unsigned InjWordLsb = 0;
   localparam int unsigned InjDoubleBit = 2;
@@ -222,6 +223,7 @@ module wf_apb_regs
     dbg_state_view = '0;
     dbg_state_view[1:0] = dbg_entry_i.state.state;
     dbg_state_view[DbgOwnerLsb+:AgentW] = dbg_entry_i.state.owner;
+    dbg_state_view[DbgLostCountLsb+:LostCountW] = dbg_entry_i.lost_count;
 
     dbg_sharers_view = ApbDataW'(dbg_entry_i.state.sharers);
 

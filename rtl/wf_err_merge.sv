@@ -13,7 +13,8 @@ module wf_err_merge
     output logic     [NumSrc-1:0] src_ready_o,
     input  err_evt_t [NumSrc-1:0] src_err_i,
     output logic                  err_valid_o,
-    output err_evt_t              err_o
+    output err_evt_t              err_o,
+    output logic     [NumErrClasses-1:0] lost_o  // classes of the events lost this cycle
 );
 
   logic     [NumSrc-1:0] hold_valid_q;
@@ -92,6 +93,16 @@ module wf_err_merge
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  // LOST EVENTS
+  always_comb begin
+    lost_o = '0;
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      if (src_valid_i[s] && !src_ready_o[s]) begin
+        lost_o[src_err_i[s].cls] = 1'b1;
+      end
+    end
+  end
 
   // ASSERTIONS
   `WF_ASSERT_KNOWN(SrcValidKnown_A, src_valid_i)

@@ -195,6 +195,16 @@ module wf_home_node
   err_evt_t                              mem_err;
   logic                                  trk_err_valid;
   err_evt_t                              trk_err;
+  logic        [NumErrClasses-1:0]       snoop_err_lost;
+  logic        [NumErrClasses-1:0]       mem_err_lost;
+
+  // RECOVERY POSTS AND TRACKERS
+  logic                                  rcv_post_valid;
+  local_addr_t                           rcv_post_addr;
+  logic                                  rcv_req_valid;
+  local_addr_t                           rcv_req_addr;
+  logic                                  rcv_req_ready;
+  logic        [wf_cfg_pkg::NumRcvTrk-1:0] rcv_free;
 
   // REQUEST INGRESS
   wf_req_ingress u_req_ingress (
@@ -207,6 +217,10 @@ module wf_home_node
     .req_crd_rtn_o     (req_crd_rtn_o),
     .gen_free_i        (gen_free),
     .hoff_free_i       (hoff_free),
+    .rcv_free_i        (rcv_free),
+    .rcv_req_valid_i   (rcv_req_valid),
+    .rcv_req_addr_i    (rcv_req_addr),
+    .rcv_req_ready_o   (rcv_req_ready),
     .alloc_valid_o     (alloc_valid),
     .alloc_kind_o      (alloc_kind),
     .alloc_trk_o       (alloc_trk),
@@ -241,6 +255,7 @@ module wf_home_node
     .init_done_i       (init_done),
     .gen_free_o        (gen_free),
     .hoff_free_o       (hoff_free),
+    .rcv_free_o        (rcv_free),
     .alloc_valid_i     (alloc_valid),
     .alloc_kind_i      (alloc_kind),
     .alloc_trk_i       (alloc_trk),
@@ -344,7 +359,9 @@ module wf_home_node
     .inj_done_o     (inj_done),
     .sf_write_o     (sf_write),
     .err_valid_o    (pipe_err_valid),
-    .err_o          (pipe_err)
+    .err_o          (pipe_err),
+    .rcv_post_valid_o(rcv_post_valid),
+    .rcv_post_addr_o (rcv_post_addr)
   );
 
   // SNOOP DISPATCH AND RESPONSE COLLECTION
@@ -382,7 +399,8 @@ module wf_home_node
     .agent_fail_valid_o(agent_fail_valid),
     .agent_fail_o      (agent_fail),
     .err_valid_o       (snoop_err_valid),
-    .err_o             (snoop_err)
+    .err_o             (snoop_err),
+    .err_lost_o        (snoop_err_lost)
   );
 
   // MEMORY AND DATA PATH
@@ -451,7 +469,8 @@ module wf_home_node
     .m_axi_bid_i       (m_axi_bid_i),
     .m_axi_bresp_i     (m_axi_bresp_i),
     .err_valid_o       (mem_err_valid),
-    .err_o             (mem_err)
+    .err_o             (mem_err),
+    .err_lost_o        (mem_err_lost)
   );
 
   // RAS AND REGISTERS
@@ -493,7 +512,15 @@ module wf_home_node
     .mem_err_valid_i        (mem_err_valid),
     .mem_err_i              (mem_err),
     .trk_err_valid_i        (trk_err_valid),
-    .trk_err_i              (trk_err)
+    .trk_err_i              (trk_err),
+    .snoop_err_lost_i       (snoop_err_lost),
+    .mem_err_lost_i         (mem_err_lost),
+    .rcv_post_valid_i       (rcv_post_valid),
+    .rcv_post_addr_i        (rcv_post_addr),
+    .rcv_req_valid_o        (rcv_req_valid),
+    .rcv_req_addr_o         (rcv_req_addr),
+    .rcv_req_ready_i        (rcv_req_ready),
+    .rcv_start_i            (qry_start_valid)
   );
 
 endmodule

@@ -86,7 +86,8 @@ module wf_mem_path
 
     // ERRORS
     output logic     err_valid_o,
-    output err_evt_t err_o
+    output err_evt_t err_o,
+    output logic [NumErrClasses-1:0] err_lost_o
 );
 
   localparam int unsigned RbufAddrW = TrkW + 1;
@@ -289,7 +290,8 @@ module wf_mem_path
       .src_ready_o(err_src_ready),
       .src_err_i  (err_src),
       .err_valid_o(err_valid_o),
-      .err_o      (err_o)
+      .err_o      (err_o),
+      .lost_o     (err_lost_o)
   );
 
   // ASSERTIONS

@@ -32,6 +32,7 @@ package wf_pkg;
   localparam int unsigned NumGenTrk = NumTrk - NumHoffTrk - NumBinvTrk - NumRcvTrk;
   localparam int unsigned HoffTrkBase = NumGenTrk;
   localparam int unsigned BinvTrkBase = HoffTrkBase + NumHoffTrk;
+  localparam int unsigned RcvTrkBase = BinvTrkBase + NumBinvTrk;
   localparam int unsigned NumHomeIdx = NumTrk + NumCw;  // trackers first, then completion-wait entries
   localparam int unsigned HomeIdxW = $clog2(NumHomeIdx);
   localparam int unsigned EpochW = 2;
@@ -59,8 +60,9 @@ package wf_pkg;
     REQ_GETS = 3'd0,
     REQ_GETX = 3'd1,
     REQ_UPG  = 3'd2,
-    REQ_PUTX = 3'd3
-  } req_op_e;  // 4 to 7 are reserved and completed with an error
+    REQ_PUTX = 3'd3,
+    REQ_RCV  = 3'd4   // recovery tracker only, never taken from the REQ channel
+  } req_op_e;  // 4 to 7 on the REQ channel are reserved and completed with an error
 
   typedef enum logic {
     CLASS_READ = 1'b0,
@@ -200,9 +202,20 @@ package wf_pkg;
     sharer_t   sharers;
   } sf_state_word_t;
 
+  // The parity word XORs every way's tag word, so one unreadable tag word can be rebuilt, and
+  // counts the lines of the set that may have holders but no tag.
+  localparam int unsigned LostCountW = 4;
+  typedef logic [LostCountW-1:0] lost_count_t;
+  localparam lost_count_t LostCountMax = '1;  // sticky
+
+  typedef struct packed {
+    lost_count_t  lost_count;
+    sf_tag_word_t tag_xor;
+  } sf_parity_word_t;
+
   localparam int unsigned TagWordW = $bits(sf_tag_word_t);
   localparam int unsigned StateWordW = $bits(sf_state_word_t);
-  localparam int unsigned ParityWordW = 1 + TagW;
+  localparam int unsigned ParityWordW = $bits(sf_parity_word_t);
 
   function automatic int unsigned secded_check_bits(int unsigned data_bits);
     int unsigned r;
@@ -279,6 +292,9 @@ package wf_pkg;
     agent_mask_t binv_mask;
     logic        binv_owner_valid;  // an owner may return dirty data
     agent_t      binv_owner;
+    logic        binv_poison;  // the victim's owner has failed, its line is written poisoned
+    // failed owner
+    logic        poison;  // the forward owner has failed, memory data goes out poisoned
     // victim race
     trk_t        wait_trk;  // RES_WAIT_VICTIM: the BINV tracker to wait for
   } sf_result_t;
@@ -290,13 +306,15 @@ package wf_pkg;
     tag_t           tag;
     sf_state_word_t state;
     logic           uncorrectable;
+    lost_count_t    lost_count;  // of the set
   } sf_debug_entry_t;
 
   // ECC WORDS
   typedef enum logic [1:0] {
     ECC_WORD_TAG    = 2'd0,
     ECC_WORD_STATE  = 2'd1,
-    ECC_WORD_PARITY = 2'd2
+    ECC_WORD_PARITY = 2'd2,
+    ECC_WORD_PAIR   = 2'd3   // injection only: the tag words of way w and way w^1
   } ecc_word_e;
 
 
@@ -304,7 +322,8 @@ package wf_pkg;
   typedef enum logic [1:0] {
     ALLOC_NEW     = 2'd0,  // line was free, the op is in the ingress op register
     ALLOC_HANDOFF = 2'd1,  // waiter that already holds its line, set and way
-    ALLOC_ERROR   = 2'd2   // misrouted or reserved request, completed without the filter
+    ALLOC_ERROR   = 2'd2,  // misrouted or reserved request, completed without the filter
+    ALLOC_RCV     = 2'd3   // recovery tracker for a line posted by the filter or the scrubber
   } alloc_kind_e;
 
   // DAT-OUT JOB FROM A TRACKER

@@ -55,7 +55,17 @@ module wf_ras
   input logic     mem_err_valid_i,
   input err_evt_t mem_err_i,
   input logic     trk_err_valid_i,
-  input err_evt_t trk_err_i
+  input err_evt_t trk_err_i,
+  input logic [NumErrClasses-1:0] snoop_err_lost_i,
+  input logic [NumErrClasses-1:0] mem_err_lost_i,
+
+  // RECOVERY
+  input  logic        rcv_post_valid_i,
+  input  local_addr_t rcv_post_addr_i,
+  output logic        rcv_req_valid_o,
+  output local_addr_t rcv_req_addr_o,
+  input  logic        rcv_req_ready_i,
+  input  logic        rcv_start_i
 );
 
   localparam int unsigned NumSources = 5;
@@ -295,6 +305,12 @@ module wf_ras
 
   assign irq_o         = irq_q;
   assign failed_mask_o = failed_mask;
+
+  logic unused_rcv;
+  assign unused_rcv = ^{snoop_err_lost_i, mem_err_lost_i, rcv_post_valid_i, rcv_post_addr_i,
+                        rcv_req_ready_i, rcv_start_i};
+  assign rcv_req_valid_o = 1'b0;
+  assign rcv_req_addr_o  = '0;
 
   // ASSERTIONS
   `WF_ASSERT(MaintHeld_A, maint_valid_o && !maint_ready_i |=> maint_valid_o && $stable(maint_op_o))

@@ -19,6 +19,11 @@ module wf_req_ingress
     // tracker allocation
     input  trk_mask_t                                gen_free_i,
     input  logic                                     hoff_free_i,
+    input  logic        [        NumRcvTrk-1:0]          rcv_free_i,
+    // recovery requests from the RAS unit
+    input  logic                                     rcv_req_valid_i,
+    input  local_addr_t                              rcv_req_addr_i,
+    output logic                                     rcv_req_ready_o,
     output logic                                     alloc_valid_o,
     output alloc_kind_e                              alloc_kind_o,
     output trk_t                                     alloc_trk_o,
@@ -497,6 +502,10 @@ module wf_req_ingress
 
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
+
+  logic unused_rcv;
+  assign unused_rcv = ^{rcv_free_i, rcv_req_valid_i, rcv_req_addr_i, trk_t'(RcvTrkBase)};
+  assign rcv_req_ready_o = 1'b0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -25,7 +25,6 @@ module wf_sf_decode
     output logic           [          7:0] err_syndrome_o
 );
 
-  typedef logic [ParityWordW-1:0] parity_word_t;
 
   sf_tag_word_t   [      SfWays-1:0]                  tag_dec;
   logic           [      SfWays-1:0][  TagCheckW-1:0] tag_syn;
@@ -35,7 +34,7 @@ module wf_sf_decode
   logic           [      SfWays-1:0][StateCheckW-1:0] state_syn;
   way_mask_t                                          state_ce;
   way_mask_t                                          state_ue;
-  parity_word_t                                       parity_dec;
+  sf_parity_word_t                                    parity_dec;
   logic           [ParityCheckW-1:0]                  parity_syn;
   logic                                               parity_ce;
   logic                                               parity_ue;
@@ -78,22 +77,27 @@ module wf_sf_decode
   // one with a lost parity word, leave the ways LOST.
   logic         tag_ue_multi;
   logic         rebuild_ok;
-  parity_word_t known_xor;
-  parity_word_t rebuilt;
+  sf_tag_word_t known_xor;
+  sf_tag_word_t rebuilt;
 
   assign tag_ue_multi = (tag_ue & (tag_ue - way_mask_t'(1))) != '0;
   assign rebuild_ok   = (tag_ue != '0) && !tag_ue_multi && !parity_ue;
 
   always_comb begin
-    known_xor = parity_dec;
+    known_xor = parity_dec.tag_xor;
+    known_xor.lost = 1'b0;
     for (int unsigned way = 0; way < SfWays; way++) begin
       if (!tag_ue[way]) begin
-        known_xor ^= {tag_dec[way].valid, tag_dec[way].tag};
+        known_xor.valid ^= tag_dec[way].valid;
+        known_xor.tag ^= tag_dec[way].tag;
       end
     end
   end
 
   assign rebuilt = known_xor;
+
+  logic unused_lost;
+  assign unused_lost = ^{parity_dec.lost_count, rebuilt.lost, LostCountMax};
 
   // The parity word does not cover the lost flag, and a LOST way always stores state UNKNOWN.
   // A rebuilt tag whose state word is UNKNOWN or unreadable therefore comes back LOST.
@@ -104,9 +108,9 @@ module wf_sf_decode
       tags_o[way]   = tag_dec[way];
       if (tag_ue[way]) begin
         if (rebuild_ok) begin
-          tags_o[way].valid = rebuilt[TagW];
-          tags_o[way].lost  = rebuilt[TagW] && state_unknown;
-          tags_o[way].tag   = rebuilt[TagW-1:0];
+          tags_o[way].valid = rebuilt.valid;
+          tags_o[way].lost  = rebuilt.valid && state_unknown;
+          tags_o[way].tag   = rebuilt.tag;
         end else begin
           tags_o[way].valid = 1'b1;
           tags_o[way].lost  = 1'b1;

@@ -20,12 +20,13 @@ module wf_sf_encode
 );
 
   // PARITY WORD
-  logic [ParityWordW-1:0] parity;
+  sf_parity_word_t parity;
 
   always_comb begin
     parity = '0;
     for (int unsigned way = 0; way < SfWays; way++) begin
-      parity ^= {tags_i[way].valid, tags_i[way].tag};
+      parity.tag_xor.valid ^= tags_i[way].valid;
+      parity.tag_xor.tag ^= tags_i[way].tag;
     end
   end
 

@@ -38,7 +38,9 @@ module wf_sf_pipeline
     output logic            inj_done_o,
     output logic            sf_write_o,
     output logic            err_valid_o,
-    output err_evt_t        err_o
+    output err_evt_t        err_o,
+    output logic            rcv_post_valid_o,
+    output local_addr_t     rcv_post_addr_o
 );
 
   localparam int unsigned TagCodeW = TagWordW + TagCheckW;
@@ -611,6 +613,9 @@ module wf_sf_pipeline
       last_plru_q   <= w_plru_q;
     end
   end
+
+  assign rcv_post_valid_o = 1'b0;
+  assign rcv_post_addr_o  = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -56,7 +56,8 @@ module wf_snoop_unit
     output logic     agent_fail_valid_o,
     output agent_t   agent_fail_o,
     output logic     err_valid_o,
-    output err_evt_t err_o
+    output err_evt_t err_o,
+    output logic [NumErrClasses-1:0] err_lost_o
 );
 
   // LOCAL TYPES AND SIZES
@@ -726,7 +727,8 @@ module wf_snoop_unit
       .src_ready_o(err_src_ready),
       .src_err_i  (err_src),
       .err_valid_o(err_valid_o),
-      .err_o      (err_o)
+      .err_o      (err_o),
+      .lost_o     (err_lost_o)
   );
 
   // ASSERTIONS

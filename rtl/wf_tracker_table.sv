@@ -15,6 +15,7 @@ module wf_tracker_table
     // pools
     output trk_mask_t                                  gen_free_o,
     output logic                                       hoff_free_o,
+    output logic          [       NumRcvTrk-1:0]             rcv_free_o,
     // allocation from ingress
     input  logic                                       alloc_valid_i,
     input  alloc_kind_e                                alloc_kind_i,
@@ -852,6 +853,8 @@ module wf_tracker_table
       .qry_owner_i      (qry_owner_i),
       .qry_owner_dirty_i(qry_owner_dirty_i)
   );
+
+  assign rcv_free_o = '0;
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free) != '0)
