@@ -130,7 +130,8 @@ Memory and data path (``wf_mem_path``)
 
 RAS unit (``wf_ras``)
    APB4 register file, error capture and counters, interrupt, failed-agent mask, scrubber, debug
-   window and error injection.
+   window, error injection, and the queue of lines posted for recovery, which feeds the recovery
+   trackers through the request ingress and its hazard CAM.
 
 Latency path
 ------------
@@ -192,8 +193,10 @@ fakeregfile macros. Each row is written whole, because the macros have no write 
      - 32 x 256, six 32x46 register files
      - 16 x 256, six 32x46 register files
 
-The parity word of a set is the XOR of the valid bit and tag of every way. It lets the pipeline
-rebuild one way's tag after an uncorrectable error in that tag word.
+The parity word of a set is the XOR of the tag word (valid, lost and tag) of every way, with a
+4-bit saturating lost-line count beside it. It lets the pipeline rebuild one way's tag after an
+uncorrectable error in that tag word, and the count keeps a set in broadcast mode for the lines
+whose tags were lost with the parity word or whose LOST way was reused.
 
 Budgets
 -------

@@ -490,40 +490,87 @@ Errors, timeouts and recovery
 
 Snoop timeout. Every snoop has one programmable bound (register ``SNOOP_TIMEOUT``, in cycles). An
 agent that has not answered when the bound expires is declared failed. It is set in the
-failed-agent mask, the event is logged, it is left out of every later snoop mask until software
-clears its bit, and its later responses are dropped. A requester waiting on a forward to a failed
-owner gets memory data marked poisoned. When a BINV to an owner or a QUERY times out, or the data
-after WB_GO never comes within the bound, the home writes the line to memory marked poisoned, so
-every later read returns poison. An agent declared failed is treated as timed out wherever it is
-the owner of a BINV, and a recovery in which no agent reports ownership while an agent is failed
-writes the line poisoned, because the failed agent may have held it dirty. The COMP_ACK that
-closes a completion is bounded in the same way: an agent that does not acknowledge is declared
-failed and its completion-wait entries are released.
+failed-agent mask, the event is logged, and it is left out of every later snoop mask. The mask is
+cleared only by a reset of the slice, because an agent that rejoined with an empty cache would let
+a later forward or recovery read stale memory for a line it held dirty. A requester waiting on a
+forward to a failed owner gets memory data marked poisoned. When a BINV to an owner or a QUERY
+times out, or the data after WB_GO never comes within the bound, the home writes the line to
+memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a completion
+is bounded in the same way: an agent that does not acknowledge is declared failed and its
+completion-wait entries are released. It stays listed as the owner of any line it was granted, so
+the failed-owner rules below cover that line.
+
+Failed owners. An agent already failed when a request is looked up counts as timed out wherever it
+is the owner, and is sent nothing:
+
+* a forward to a failed owner is not sent; the requester gets memory data marked poisoned, with the
+  grant of the protocol table;
+* a victim whose owner has failed is written to memory marked poisoned once the BINV answers of its
+  other holders are in;
+* a recovery in which no agent answers QRY_M, QRY_O or QRY_E while any agent is failed writes the
+  line to memory marked poisoned before the request that recovered it reads memory.
+
+A snoop whose destinations have all failed before it leaves is not sent, and a failed forward
+target or BINV owner then counts as timed out at once.
 
 Dropped responses. A response is accepted only from an agent that a snoop of that tracker has
 been sent to and that has not answered yet, with the current epoch and an opcode that fits the
 snoop: FWDED or NODATA from a forward target, ACK for INV, ACK or BINV_DATA for BINV, QRY_* for
-QUERY. Any other response, a response from a failed agent, and a second copy of one response in
-the same cycle are dropped and logged. A COMP_ACK is accepted for any home index whose epoch
-matches.
+QUERY. This holds also for an agent declared failed after the snoop was sent: a tracker still
+waiting for its answer takes it, so dirty BINV data that arrives late is written normally. Any
+other response, any other response from a failed agent, and a second copy of one response in the
+same cycle are dropped and logged. A COMP_ACK is accepted for any home index whose epoch matches.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The
 waits for writeback data after WB_GO or BINV_DATA and for COMP_ACK count in quarters of the bound
-and expire between one and 1.25 times the bound. A bound of 0 disables every timeout. A snoop
-whose destinations have all failed before it leaves is not sent.
+and expire between one and 1.25 times the bound. A bound of 0 disables every timeout.
 
-Filter errors. A single-bit error is corrected, written back corrected and counted. An
-uncorrectable error in the state word of a way makes that way UNKNOWN with its tag kept. In one
-way's tag word it is rebuilt from the set's parity word. If two ways of a set lose their tags,
-both become LOST (valid without a tag) and the set covers by broadcast every line that misses in
-it. An error in the parity word is repaired by recomputing it.
+Filter errors. A single-bit error is corrected, written back corrected and counted. Each set has a
+parity word beside its tag words. It holds the XOR of the tag word (valid, lost and tag) of every
+way and a 4-bit lost-line count that saturates at 15. An uncorrectable error is handled by the word
+it hits:
 
-Recovery. A request that hits an UNKNOWN way, or misses in a set that has a LOST way, keeps its line
+* State word of a way: the way becomes UNKNOWN and keeps its tag. A LOST way stays LOST.
+* Tag word of one way: the word is rebuilt from the parity word and the other ways, so a LOST way
+  stays LOST. If a second tag word of the set, or the parity word, is unreadable in the same read,
+  no tag can be rebuilt and every way with an unreadable tag word becomes LOST (valid, no tag).
+* Parity word: it is recomputed from the ways, and its count is set to 15, because the lines it
+  stood for are no longer known. The count is never decremented from 15.
+
+Broadcast mode. A set is in broadcast mode while it has a LOST way or a non-zero lost-line count.
+Every line that misses in such a set may have holders that no entry lists, so the miss is
+recovered. The number of such lines is the number of LOST ways plus the count.
+
+Recovery. A request that hits an UNKNOWN way, or misses in a set in broadcast mode, keeps its line
 and broadcasts QUERY for it to every agent that has not failed, the requester included. The
 answers give the holder set and the owner (the agent that answered E, O or M), and the request is
-then replayed with that result, which writes the rebuilt entry. If nobody holds the line, the
-request allocates normally. The scrubber starts the same recovery for an UNKNOWN way it finds.
+then replayed with that result:
+
+* hit on an UNKNOWN way: the rebuilt entry is written into that way;
+* miss with holders found: the line goes into a LOST way of the set if there is one, which clears
+  it; otherwise it allocates normally and the count goes down by one, unless it is 15;
+* miss with no holder: the request allocates normally and the count is unchanged.
+
+Allocation takes an invalid way first, then a LOST way that no tracker, completion-wait entry or
+waiter holds (the way is reused without a snoop, and the count goes up by one, saturating), then the
+PLRU victim over the ways that are not held, LOST or UNKNOWN. A set therefore never stops allocating
+because of lost tags.
+
+Recovery trackers. The last trackers (62 and 63 in the large build, 31 in the small one) recover
+lines that no request asks for. Their QUERY flits carry their own home index, and they send no
+completion. A scrub op that finds an UNKNOWN way, and a request that finds no way to allocate only
+because the other ways are UNKNOWN and held by nobody, post the line of one such way to a queue of
+four lines in the RAS unit; a post of a line already queued is merged. A recovery tracker takes the
+oldest line when one is free and the line is not held, looks it up, and recovers it if its way is
+still UNKNOWN: the rebuilt entry is written into the way, or the way is invalidated if nobody holds
+the line. A queued line that is held when its turn comes is dropped, because its holder's own lookup
+recovers it or its holder's retirement wakes the request that posted it. A post that finds the queue
+full is not kept. Every request waiting for a way in its set is woken when any recovery tracker
+retires, replays and posts again, and the scrubber finds the way again on its next pass, so the set
+frees a way within one recovery. The QUERY context of a recovery is freed as soon as every answer
+is in, and the tracker keeps the holder set and owner for its replay, so a request waiting for a
+way never holds a context.
 
 Registers
 ---------

@@ -47,14 +47,16 @@ Offset      Name             Access Reset         Content
 0x024       ERR_IRQ_EN       RW     0x0000_0000   interrupt enable per class
 0x028       ERR_OVERFLOW     W1C    0x0000_0000   overflow bit per class
 0x02C       CNT_CLEAR        WO     0x0000_0000   counter clear strobes
-0x030       FAILED_LO        W1C    0x0000_0000   failed agents 0 to 31
-0x034       FAILED_HI        W1C    0x0000_0000   failed agents 32 to 63
+0x030       FAILED_LO        RO     0x0000_0000   failed agents 0 to 31
+0x034       FAILED_HI        RO     0x0000_0000   failed agents 32 to 63
 0x040       DBG_CTRL         mixed  0x0000_0000   debug read set, way, start and status
 0x044       DBG_TAG          RO     0x0000_0000   decoded tag word of the last debug read
 0x048       DBG_STATE        RO     0x0000_0000   decoded state and owner
 0x04C       DBG_SHARERS      RO     0x0000_0000   decoded sharer field
 0x050       INJ_CTRL         mixed  0x0000_0000   error injection control
 0x054       INJ_COUNT        RO     0x0000_0000   injections applied
+0x058       RCV_COUNT        RO     0x0000_0000   recoveries started
+0x05C       EVT_LOST         RO     0x0000_0000   error events lost before capture
 0x080+4c    ERR_COUNT[c]     RO     0x0000_0000   event counter of class c
 0x100+16c   CAP_LOC[c]       RO     0x0000_0000   capture of class c: set, way, word, syndrome
 0x104+16c   CAP_SRC[c]       RO     0x0000_0000   capture of class c: agent, home index
@@ -153,6 +155,8 @@ Field         Bits    Access Reset   Meaning
 CLASS[c]      8:0     WO     0       write 1 to clear ERR_COUNT[c]
 INJ_COUNT     16      WO     0       write 1 to clear INJ_COUNT
 SCRUB_PASSES  17      WO     0       write 1 to clear SCRUB_PASSES
+RCV_COUNT     18      WO     0       write 1 to clear RCV_COUNT
+EVT_LOST      19      WO     0       write 1 to clear EVT_LOST
 ============= ======= ====== ======= ===================================================
 
 FAILED_LO, FAILED_HI
@@ -161,8 +165,8 @@ FAILED_LO, FAILED_HI
 ============= ======= ====== ======= ===================================================
 Field         Bits    Access Reset   Meaning
 ============= ======= ====== ======= ===================================================
-LO.AGENT[a]   31:0    W1C    0       agent a (0 to 31) is failed
-HI.AGENT[a]   31:0    W1C    0       agent 32 + a is failed (large build only)
+LO.AGENT[a]   31:0    RO     0       agent a (0 to 31) is failed
+HI.AGENT[a]   31:0    RO     0       agent 32 + a is failed (large build only)
 ============= ======= ====== ======= ===================================================
 
 DBG_CTRL
@@ -190,6 +194,7 @@ TAG.LOST              29      RO     0       way lost, tag unknown
 TAG.UNCORR            30      RO     0       the read found an uncorrectable error
 STATE.STATE           1:0     RO     0       0 S, 1 EM, 2 O, 3 UNKNOWN
 STATE.OWNER           13:8    RO     0       owner agent
+STATE.LOST_COUNT      19:16   RO     0       lost-line count of the set's parity word
 SHARERS.SHARERS       28:0    RO     0       sharer field as stored
 ===================== ======= ====== ======= ================================================
 
@@ -204,8 +209,8 @@ INJ_CTRL, INJ_COUNT
 ================ ======= ====== ======= ======================================================
 Field            Bits    Access Reset   Meaning
 ================ ======= ====== ======= ======================================================
-CTRL.WORD        1:0     RW     0       0 tag word, 1 state word, 2 parity word; writing 3
-                                        leaves the field unchanged
+CTRL.WORD        1:0     RW     0       0 tag word, 1 state word, 2 parity word, 3 the tag
+                                        words of two ways of the row
 CTRL.DOUBLE      2       RW     0       flip two bits (uncorrectable) instead of one
 CTRL.REPEAT      3       RW     0       0 inject once, 1 inject again after every PERIOD
                                         filter row writes
@@ -271,6 +276,15 @@ capture, and adds up to five events in one cycle. It saturates at 0xFFFF_FFFF. A
 clears the counter, and events of the same cycle are counted after the clear. INJ_COUNT and
 SCRUB_PASSES behave the same way.
 
+Recoveries and lost events
+--------------------------
+
+RCV_COUNT counts every QUERY broadcast started, by a request or by a recovery tracker. EVT_LOST
+counts error events that a unit could not pass on because its holding register for that source was
+still full. Such an event is in neither the capture nor ERR_COUNT, and it sets ERR_OVERFLOW of its
+class. EVT_LOST adds one for each class of each unit that lost an event in a cycle. Both counters
+are 32 bits, saturate, and are cleared through CNT_CLEAR like the other counters.
+
 Failed-agent mask
 -----------------
 
@@ -278,8 +292,9 @@ A bit of FAILED_LO or FAILED_HI is set when the snoop unit declares that agent f
 timeout, and when the tracker table reports a TIMEOUT error (writeback data that never came), for
 the agent named in that error. The mask is driven to the snoop unit, the tracker table and the
 filter pipeline, which leave failed agents out of every later snoop and drop their responses.
-Software clears a bit by writing 1 once the agent has been recovered. A failure reported in the
-same cycle as the clear keeps the bit set.
+The mask is cleared only by a reset of the slice. Software can read it but not change it, because
+an agent that rejoined with an empty cache would let a later forward or recovery read stale memory
+for a line it held dirty.
 
 Scrubber
 --------
@@ -288,7 +303,8 @@ With a non-zero SCRUB_INTERVAL the scrubber issues one scrub op every SCRUB_INTE
 the sets in order from SCRUB_STATUS.NEXT_SET and wrapping after the last set, when SCRUB_PASSES
 counts one pass. The first op is issued as soon as a non-zero interval is written, and the next ones
 follow at the interval. The scrub op reads the set, corrects single-bit errors in place and reports
-them. If an op is still waiting for the pipeline when the next one is due, the two are merged into
+them. When it finds an UNKNOWN way, it posts that way's line to the recovery queue
+(see Errors, timeouts and recovery in the interface specification). If an op is still waiting for the pipeline when the next one is due, the two are merged into
 one, so a short interval under load lowers the rate but never queues ops. Writing 0 stops the
 scrubber after the op already offered to the pipeline. NEXT_SET is kept, so a later start continues
 the walk.
@@ -309,6 +325,8 @@ Error injection
 
 Software writes WORD, DOUBLE, REPEAT and PERIOD, then sets ARM. The unit asks the filter pipeline to
 flip one bit (DOUBLE clear) or two bits (DOUBLE set) of the selected ECC word in its next row write,
+or with WORD 3 of both tag words of ways w and w XOR 1, where w is the way that the write commits
+(way 0 for a write that commits no way),
 and INJ_COUNT counts each injection that the pipeline reports applied. With REPEAT clear, ARM is
 cleared by hardware after the injection. With REPEAT set, the unit counts the filter row writes
 from the injected one on, and once PERIOD writes are counted it raises a new request, which goes
