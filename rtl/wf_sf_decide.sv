@@ -12,6 +12,7 @@ module wf_sf_decide
     input sf_tag_word_t [SfWays-1:0] tags_i,
     input sf_state_word_t [SfWays-1:0] states_i,
     input logic [PlruW-1:0] plru_i,
+    input lost_count_t lost_count_i,
     input way_mask_t hit_i,
     input way_mask_t excluded_i,  // held in the CAM or committed just before
     input logic rebuilt_valid_i,
@@ -29,31 +30,46 @@ module wf_sf_decide
     output way_t entry_way_o,
     output sf_tag_word_t entry_tag_o,
     output sf_state_word_t entry_state_o,
-    output logic [PlruW-1:0] plru_o
+    output logic [PlruW-1:0] plru_o,
+    output lost_count_t lost_count_o,
+    output logic post_o,
+    output local_addr_t post_addr_o
 );
 
   // WAY VECTORS
   way_mask_t lost_ways;
   way_mask_t invalid_ways;
+  way_mask_t unknown_ways;
   way_mask_t eligible;
   way_t      hit_way;
   way_t      lost_way;
   way_t      invalid_way;
+  way_t      reuse_way;
+  way_t      post_way;
   logic      hit_any;
   logic      lost_any;
   logic      invalid_any;
+  logic      reuse_any;
+  logic      post_any;
+  logic      broadcast;
 
   always_comb begin
     hit_way     = '0;
     lost_way    = '0;
     invalid_way = '0;
+    reuse_way   = '0;
+    post_way    = '0;
     for (int way = SfWays - 1; way >= 0; way--) begin
       lost_ways[way] = tags_i[way].valid && tags_i[way].lost;
       invalid_ways[way] = !tags_i[way].valid;
-      eligible[way]     = tags_i[way].valid && !tags_i[way].lost &&
+      unknown_ways[way] = tags_i[way].valid && !tags_i[way].lost &&
+          (states_i[way].state == SF_UNKNOWN);
+      eligible[way] = tags_i[way].valid && !tags_i[way].lost &&
           (states_i[way].state != SF_UNKNOWN) && !excluded_i[way];
       if (lost_ways[way]) lost_way = way_t'(way);
       if (invalid_ways[way]) invalid_way = way_t'(way);
+      if (lost_ways[way] && !excluded_i[way]) reuse_way = way_t'(way);
+      if (unknown_ways[way] && !excluded_i[way]) post_way = way_t'(way);
     end
     for (int unsigned way = 0; way < SfWays; way++) begin
       if (hit_i[way]) hit_way = hit_way | way_t'(way);
@@ -63,25 +79,38 @@ module wf_sf_decide
   assign hit_any     = hit_i != '0;
   assign lost_any    = lost_ways != '0;
   assign invalid_any = invalid_ways != '0;
+  assign reuse_any   = (lost_ways & ~excluded_i) != '0;
+  assign post_any    = (unknown_ways & ~excluded_i) != '0;
+  assign broadcast   = lost_any || (lost_count_i != '0);
 
   // CURRENT ENTRY
+  // A recovery tracker (REQ_RCV) only rewrites a way that is still UNKNOWN, and a rebuild of a
+  // request that found holders on a miss stands for one line of the set's lost lines.
   logic           is_req;
+  logic           is_rebuild;
+  logic           is_rcv;
   logic           tracked;
   sf_state_word_t hit_entry;
   logic           hit_unknown;
   logic           use_rebuilt;
+  logic           found_lost;
   logic           into_lost;
+  logic           rcv_write;
   logic           recover;
   logic           cur_valid;
   sf_state_word_t cur;
 
   assign is_req      = op_i.kind == OP_REQ;
-  assign tracked     = is_req || (op_i.kind == OP_REBUILD);
+  assign is_rebuild  = op_i.kind == OP_REBUILD;
+  assign is_rcv      = op_i.op == REQ_RCV;
+  assign tracked     = is_req || is_rebuild;
   assign hit_entry   = states_i[hit_way];
   assign hit_unknown = hit_any && (hit_entry.state == SF_UNKNOWN);
-  assign use_rebuilt = !is_req && (hit_unknown || (!hit_any && rebuilt_valid_i));
-  assign into_lost   = !is_req && !hit_any && rebuilt_valid_i && lost_any;
-  assign recover     = is_req && (hit_unknown || (!hit_any && lost_any));
+  assign use_rebuilt = is_rebuild && (hit_unknown || (!hit_any && rebuilt_valid_i));
+  assign found_lost  = is_rebuild && !is_rcv && !hit_any && rebuilt_valid_i;
+  assign into_lost   = found_lost && lost_any;
+  assign rcv_write   = is_rebuild && is_rcv && hit_unknown;
+  assign recover     = is_req && (hit_unknown || (!hit_any && broadcast && !is_rcv));
   assign cur_valid   = use_rebuilt ? rebuilt_valid_i : hit_any;
   assign cur         = use_rebuilt ? rebuilt_i : hit_entry;
 
@@ -177,6 +206,10 @@ module wf_sf_decide
         end
       end
 
+      REQ_RCV: begin
+        cpl = CPL_NONE;
+      end
+
       REQ_PUTX: begin
         if (owner_is_req) begin
           cpl = CPL_WB_GO;
@@ -214,20 +247,30 @@ module wf_sf_decide
     endcase
   end
 
+  // FAILED OWNER
+  // A forward to a failed owner is not made, and the requester reads memory marked poisoned.
+  logic fwd_failed;
+
+  assign fwd_failed = fwd_valid && failed_mask_i[cur.owner];
+
   // TARGET WAY
+  // An invalid way first, then a LOST way that nobody holds, reused without a snoop, and then
+  // the PLRU victim.
   logic has_way;
   logic need_alloc;
+  logic need_reuse;
   logic need_victim;
   logic victim_valid;
   way_t victim_way;
   way_t target_way;
   logic [PlruW-1:0] plru_touched;
 
-  assign has_way = hit_any || into_lost;
-  assign need_alloc = tracked && !has_way && new_valid;
-  assign need_victim = need_alloc && !invalid_any;
-  assign target_way  = hit_any ? hit_way : into_lost ? lost_way : invalid_any ? invalid_way :
-      victim_way;
+  assign has_way = is_rcv ? rcv_write : (hit_any || into_lost);
+  assign need_alloc = tracked && !is_rcv && !has_way && new_valid;
+  assign need_reuse = need_alloc && !invalid_any && reuse_any;
+  assign need_victim = need_alloc && !invalid_any && !reuse_any;
+  assign target_way = hit_any ? hit_way : into_lost ? lost_way : invalid_any ? invalid_way :
+      reuse_any ? reuse_way : victim_way;
 
   wf_plru #(
       .Ways(SfWays)
@@ -250,8 +293,11 @@ module wf_sf_decide
   agent_mask_t    victim_broadcast_unused;
   sharer_t        victim_encode_unused;
 
-  assign victim_entry = states_i[victim_way];
-  assign victim_owned = (victim_entry.state == SF_EM) || (victim_entry.state == SF_O);
+  logic           victim_failed;
+
+  assign victim_entry  = states_i[victim_way];
+  assign victim_owned  = (victim_entry.state == SF_EM) || (victim_entry.state == SF_O);
+  assign victim_failed = victim_owned && failed_mask_i[victim_entry.owner];
 
   wf_sharer_codec u_victim_codec (
       .sharers_i  (victim_entry.sharers),
@@ -285,7 +331,27 @@ module wf_sf_decide
   assign commit_o = tracked && (outcome == RES_DONE);
   assign entry_write_o = commit_o && (has_way || need_alloc);
   assign entry_way_o = target_way;
-  assign plru_o = (entry_write_o && new_valid && (op_i.op != REQ_PUTX)) ? plru_touched : plru_i;
+  assign plru_o = (entry_write_o && new_valid && (op_i.op != REQ_PUTX) && !is_rcv) ?
+      plru_touched : plru_i;
+
+  // LOST-LINE COUNT
+  // A reused LOST way adds its line to the count, and a line found with holders on a miss leaves
+  // it when no LOST way takes the line. The maximum is sticky.
+  always_comb begin
+    lost_count_o = lost_count_i;
+    if (commit_o && need_reuse && (lost_count_i != LostCountMax)) begin
+      lost_count_o = lost_count_i + lost_count_t'(1);
+    end else if (commit_o && found_lost && !lost_any && (lost_count_i != '0) &&
+                 (lost_count_i != LostCountMax)) begin
+      lost_count_o = lost_count_i - lost_count_t'(1);
+    end
+  end
+
+  // RECOVERY POST
+  // A request that waits only because of UNKNOWN ways, and a scrub that finds one, post the line
+  // of the lowest such way that nobody holds.
+  assign post_o = post_any && ((op_i.kind == OP_SCRUB) || (tracked && (outcome == RES_WAIT_SET)));
+  assign post_addr_o = {tags_i[post_way].tag, local_set(op_i.addr)};
 
   always_comb begin
     entry_tag_o   = '0;
@@ -320,19 +386,21 @@ module wf_sf_decide
     if (commit_o) begin
       res_o.way        = target_way;
       res_o.way_valid  = entry_write_o && new_valid;
-      res_o.fwd_valid  = fwd_valid;
+      res_o.fwd_valid  = fwd_valid && !fwd_failed;
       res_o.fwd_agent  = cur.owner;
       res_o.inv_mask   = inv_mask & ~failed_mask_i;
-      res_o.mem_read   = mem_read;
-      res_o.cpl        = cpl;
+      res_o.mem_read   = mem_read || fwd_failed;
+      res_o.cpl        = fwd_failed ? CPL_DAT : cpl;
+      res_o.poison     = fwd_failed;
       res_o.grant      = grant;
       res_o.binv_valid = need_victim;
       if (need_victim) begin
         res_o.binv_mask = (victim_holders | (victim_owned ? (agent_mask_t'(1) << victim_entry.owner) : '0)) &
             ~failed_mask_i;
       end
-      res_o.binv_owner_valid = need_victim && victim_owned;
+      res_o.binv_owner_valid = need_victim && victim_owned && !victim_failed;
       res_o.binv_owner       = victim_owned ? victim_entry.owner : '0;
+      res_o.binv_poison      = need_victim && victim_failed;
     end
   end
 

@@ -17,6 +17,7 @@ module wf_sf_decode
     output way_mask_t                      hit_o,          // clean ways only
     output way_mask_t                      tag_clean_o,    // tag word read without error
     output way_mask_t                      ue_ways_o,      // tag or state word uncorrectable
+    output lost_count_t                    lost_count_o,
     output logic                           fix_o,          // the row must be written back
     output logic                           err_valid_o,
     output err_class_e                     err_cls_o,
@@ -26,18 +27,18 @@ module wf_sf_decode
 );
 
 
-  sf_tag_word_t   [      SfWays-1:0]                  tag_dec;
-  logic           [      SfWays-1:0][  TagCheckW-1:0] tag_syn;
-  way_mask_t                                          tag_ce;
-  way_mask_t                                          tag_ue;
-  sf_state_word_t [      SfWays-1:0]                  state_dec;
-  logic           [      SfWays-1:0][StateCheckW-1:0] state_syn;
-  way_mask_t                                          state_ce;
-  way_mask_t                                          state_ue;
-  sf_parity_word_t                                    parity_dec;
-  logic           [ParityCheckW-1:0]                  parity_syn;
-  logic                                               parity_ce;
-  logic                                               parity_ue;
+  sf_tag_word_t    [      SfWays-1:0]                  tag_dec;
+  logic            [      SfWays-1:0][  TagCheckW-1:0] tag_syn;
+  way_mask_t                                           tag_ce;
+  way_mask_t                                           tag_ue;
+  sf_state_word_t  [      SfWays-1:0]                  state_dec;
+  logic            [      SfWays-1:0][StateCheckW-1:0] state_syn;
+  way_mask_t                                           state_ce;
+  way_mask_t                                           state_ue;
+  sf_parity_word_t                                     parity_dec;
+  logic            [ParityCheckW-1:0]                  parity_syn;
+  logic                                                parity_ce;
+  logic                                                parity_ue;
 
   // DECODE
   for (genvar way = 0; way < SfWays; way++) begin : g_way
@@ -73,48 +74,32 @@ module wf_sf_decode
   );
 
   // TAG REBUILD
-  // One lost tag word is the parity word XOR every other way's {valid, tag}. Two lost tags, or
-  // one with a lost parity word, leave the ways LOST.
+  // One unreadable tag word is the parity word XOR every other way's tag word, lost flag included.
+  // Two of them, or one with an unreadable parity word, leave those ways LOST.
   logic         tag_ue_multi;
   logic         rebuild_ok;
-  sf_tag_word_t known_xor;
   sf_tag_word_t rebuilt;
 
   assign tag_ue_multi = (tag_ue & (tag_ue - way_mask_t'(1))) != '0;
-  assign rebuild_ok   = (tag_ue != '0) && !tag_ue_multi && !parity_ue;
+  assign rebuild_ok   = !tag_ue_multi && !parity_ue;
 
   always_comb begin
-    known_xor = parity_dec.tag_xor;
-    known_xor.lost = 1'b0;
+    rebuilt = parity_dec.tag_xor;
     for (int unsigned way = 0; way < SfWays; way++) begin
       if (!tag_ue[way]) begin
-        known_xor.valid ^= tag_dec[way].valid;
-        known_xor.tag ^= tag_dec[way].tag;
+        rebuilt ^= tag_dec[way];
       end
     end
   end
 
-  assign rebuilt = known_xor;
-
-  logic unused_lost;
-  assign unused_lost = ^{parity_dec.lost_count, rebuilt.lost, LostCountMax};
-
-  // The parity word does not cover the lost flag, and a LOST way always stores state UNKNOWN.
-  // A rebuilt tag whose state word is UNKNOWN or unreadable therefore comes back LOST.
   always_comb begin
-    logic state_unknown;
     for (int unsigned way = 0; way < SfWays; way++) begin
-      state_unknown = state_ue[way] || (state_dec[way].state == SF_UNKNOWN);
-      tags_o[way]   = tag_dec[way];
+      tags_o[way] = tag_dec[way];
       if (tag_ue[way]) begin
         if (rebuild_ok) begin
-          tags_o[way].valid = rebuilt.valid;
-          tags_o[way].lost  = rebuilt.valid && state_unknown;
-          tags_o[way].tag   = rebuilt.tag;
+          tags_o[way] = rebuilt;
         end else begin
-          tags_o[way].valid = 1'b1;
-          tags_o[way].lost  = 1'b1;
-          tags_o[way].tag   = '0;
+          tags_o[way] = '{valid: 1'b1, lost: 1'b1, tag: '0};
         end
       end
 
@@ -124,9 +109,12 @@ module wf_sf_decode
       end else if (state_ue[way]) begin
         states_o[way] = '0;
       end
-
     end
   end
+
+  // LOST-LINE COUNT
+  // A lost parity word forgets which lines the count stood for, so the set stays in broadcast.
+  assign lost_count_o = parity_ue ? LostCountMax : parity_dec.lost_count;
 
   // RAW TAG COMPARE
   // The compare runs on the word as read, beside the syndrome. A way whose tag word has a

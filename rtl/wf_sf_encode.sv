@@ -11,6 +11,7 @@ module wf_sf_encode
 ) (
     input  sf_tag_word_t   [   SfWays-1:0] tags_i,
     input  sf_state_word_t [   SfWays-1:0] states_i,
+    input  lost_count_t                    lost_count_i,
     input  logic                           inj_i,
     input  ecc_word_e                      inj_word_i,
     input  logic                           inj_double_i,
@@ -23,10 +24,10 @@ module wf_sf_encode
   sf_parity_word_t parity;
 
   always_comb begin
-    parity = '0;
+    parity.lost_count = lost_count_i;
+    parity.tag_xor    = '0;
     for (int unsigned way = 0; way < SfWays; way++) begin
-      parity.tag_xor.valid ^= tags_i[way].valid;
-      parity.tag_xor.tag ^= tags_i[way].tag;
+      parity.tag_xor ^= tags_i[way];
     end
   end
 
@@ -61,7 +62,12 @@ module wf_sf_encode
   );
 
   // INJECTION
-  // Data bit 0 of the named word flips, and bit 1 as well for a double error.
+  // Data bit 0 of the named word flips, and bit 1 as well for a double error. The pair mode flips
+  // the tag words of the named way and of its neighbour, so a double error leaves both ways LOST.
+  way_t pair_way;
+
+  assign pair_way = inj_way_i ^ way_t'(1);
+
   assign tag_flip    = TagCodeW'({inj_double_i, 1'b1});
   assign state_flip  = StateCodeW'({inj_double_i, 1'b1});
   assign parity_flip = ParityCodeW'({inj_double_i, 1'b1});
@@ -71,9 +77,13 @@ module wf_sf_encode
     state_row_o = state_clean;
     if (inj_i) begin
       unique case (inj_word_i)
-        ECC_WORD_TAG:   tag_row_o[inj_way_i*TagCodeW+:TagCodeW] ^= tag_flip;
-        ECC_WORD_STATE: state_row_o[inj_way_i*StateCodeW+:StateCodeW] ^= state_flip;
-        default:        tag_row_o[SfWays*TagCodeW+:ParityCodeW] ^= parity_flip;
+        ECC_WORD_TAG:    tag_row_o[inj_way_i*TagCodeW+:TagCodeW] ^= tag_flip;
+        ECC_WORD_STATE:  state_row_o[inj_way_i*StateCodeW+:StateCodeW] ^= state_flip;
+        ECC_WORD_PARITY: tag_row_o[SfWays*TagCodeW+:ParityCodeW] ^= parity_flip;
+        default: begin
+          tag_row_o[inj_way_i*TagCodeW+:TagCodeW] ^= tag_flip;
+          tag_row_o[pair_way*TagCodeW+:TagCodeW] ^= tag_flip;
+        end
       endcase
     end
   end

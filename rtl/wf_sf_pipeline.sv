@@ -87,6 +87,7 @@ module wf_sf_pipeline
   tag_row_t                      c_tags_q;
   state_row_t                    c_states_q;
   plru_t                         c_plru_q;
+  lost_count_t                   c_count_q;
   way_mask_t                     c_hit_q;
   way_mask_t                     c_tag_clean_q;
   way_mask_t                     c_ue_ways_q;
@@ -104,6 +105,7 @@ module wf_sf_pipeline
   tag_row_t                      w_tags_q;
   state_row_t                    w_states_q;
   plru_t                         w_plru_q;
+  lost_count_t                   w_count_q;
   logic                          w_hold_q;  // a tracker committed way w_way_q
   way_t                          w_way_q;
 
@@ -112,6 +114,7 @@ module wf_sf_pipeline
   tag_row_t                      last_tags_q;
   state_row_t                    last_states_q;
   plru_t                         last_plru_q;
+  lost_count_t                   last_count_q;
   logic                          last_hold_q;
   way_t                          last_way_q;
 
@@ -227,17 +230,18 @@ module wf_sf_pipeline
     end
   end
 
-  tag_row_t         d_tags;
-  state_row_t       d_states;
-  way_mask_t        d_hit;
-  way_mask_t        d_tag_clean;
-  way_mask_t        d_ue_ways;
-  logic             d_fix;
-  logic             d_err_valid;
-  err_class_e       d_err_cls;
-  ecc_word_e        d_err_word;
-  way_t             d_err_way;
-  logic       [7:0] d_err_syndrome;
+  tag_row_t          d_tags;
+  state_row_t        d_states;
+  way_mask_t         d_hit;
+  way_mask_t         d_tag_clean;
+  way_mask_t         d_ue_ways;
+  lost_count_t       d_count;
+  logic              d_fix;
+  logic              d_err_valid;
+  err_class_e        d_err_cls;
+  ecc_word_e         d_err_word;
+  way_t              d_err_way;
+  logic        [7:0] d_err_syndrome;
 
   assign held_set_o = local_set(d_op_q.addr);
 
@@ -250,6 +254,7 @@ module wf_sf_pipeline
       .hit_o         (d_hit),
       .tag_clean_o   (d_tag_clean),
       .ue_ways_o     (d_ue_ways),
+      .lost_count_o  (d_count),
       .fix_o         (d_fix),
       .err_valid_o   (d_err_valid),
       .err_cls_o     (d_err_cls),
@@ -333,6 +338,7 @@ module wf_sf_pipeline
       c_tags_q          <= d_tags;
       c_states_q        <= d_states;
       c_plru_q          <= d_plru;
+      c_count_q         <= d_count;
       c_hit_q           <= d_hit;
       c_tag_clean_q     <= d_tag_clean;
       c_ue_ways_q       <= d_ue_ways;
@@ -348,19 +354,20 @@ module wf_sf_pipeline
   // C: SAME-SET BYPASS
   // The row being written (W) and the row written last cycle are newer than the RAM read and
   // replace it whole. A replaced read raises no error event and needs no repair.
-  set_t       c_set;
-  tag_t       c_tag;
-  logic       from_w;
-  logic       from_last;
-  logic       bypassed;
-  tag_row_t   m_tags;
-  state_row_t m_states;
-  plru_t      m_plru;
-  way_mask_t  m_hit;
-  way_mask_t  ram_hit;
-  way_mask_t  w_hit;
-  way_mask_t  last_hit;
-  way_mask_t  excluded;
+  set_t        c_set;
+  tag_t        c_tag;
+  logic        from_w;
+  logic        from_last;
+  logic        bypassed;
+  tag_row_t    m_tags;
+  state_row_t  m_states;
+  plru_t       m_plru;
+  lost_count_t m_count;
+  way_mask_t   m_hit;
+  way_mask_t   ram_hit;
+  way_mask_t   w_hit;
+  way_mask_t   last_hit;
+  way_mask_t   excluded;
 
   assign c_set     = local_set(c_op_q.addr);
   assign c_tag     = local_tag(c_op_q.addr);
@@ -383,16 +390,19 @@ module wf_sf_pipeline
       m_tags   = w_tags_q;
       m_states = w_states_q;
       m_plru   = w_plru_q;
+      m_count  = w_count_q;
       m_hit    = w_hit;
     end else if (from_last) begin
       m_tags   = last_tags_q;
       m_states = last_states_q;
       m_plru   = last_plru_q;
+      m_count  = last_count_q;
       m_hit    = last_hit;
     end else begin
       m_tags   = c_tags_q;
       m_states = c_states_q;
       m_plru   = c_plru_q;
+      m_count  = c_count_q;
       m_hit    = ram_hit;
     end
   end
@@ -419,6 +429,9 @@ module wf_sf_pipeline
   sf_tag_word_t   entry_tag;
   sf_state_word_t entry_state;
   plru_t          c_plru_new;
+  lost_count_t    c_count_new;
+  logic           c_post;
+  local_addr_t    c_post_addr;
   logic           c_write;
 
   assign c_race = c_race_q || c_victim_match;
@@ -428,6 +441,7 @@ module wf_sf_pipeline
       .tags_i         (m_tags),
       .states_i       (m_states),
       .plru_i         (m_plru),
+      .lost_count_i   (m_count),
       .hit_i          (m_hit),
       .excluded_i     (excluded),
       .rebuilt_valid_i(c_rebuilt_valid_q),
@@ -445,7 +459,10 @@ module wf_sf_pipeline
       .entry_way_o    (entry_way),
       .entry_tag_o    (entry_tag),
       .entry_state_o  (entry_state),
-      .plru_o         (c_plru_new)
+      .plru_o         (c_plru_new),
+      .lost_count_o   (c_count_new),
+      .post_o         (c_post),
+      .post_addr_o    (c_post_addr)
   );
 
   assign c_write = c_valid_q && (commit || (c_fix_q && !bypassed));
@@ -472,6 +489,7 @@ module wf_sf_pipeline
       w_tags_q   <= m_tags;
       w_states_q <= m_states;
       w_plru_q   <= c_plru_new;
+      w_count_q  <= c_count_new;
       if (entry_write) begin
         w_tags_q[entry_way]   <= entry_tag;
         w_states_q[entry_way] <= entry_state;
@@ -484,18 +502,22 @@ module wf_sf_pipeline
   err_evt_t        err_q;
   logic            dbg_valid_q;
   sf_debug_entry_t dbg_q;
+  logic            post_valid_q;
+  local_addr_t     post_addr_q;
   way_t            dbg_way;
 
   assign dbg_way = c_op_q.trk[WayW-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      res_valid_q <= 1'b0;
-      res_q       <= '0;
-      err_valid_q <= 1'b0;
-      err_q       <= '0;
-      dbg_valid_q <= 1'b0;
-      dbg_q       <= '0;
+      res_valid_q  <= 1'b0;
+      res_q        <= '0;
+      err_valid_q  <= 1'b0;
+      err_q        <= '0;
+      dbg_valid_q  <= 1'b0;
+      dbg_q        <= '0;
+      post_valid_q <= 1'b0;
+      post_addr_q  <= '0;
     end else begin
       res_valid_q <= c_valid_q && dec_res_valid;
       if (c_valid_q && dec_res_valid) begin
@@ -521,16 +543,26 @@ module wf_sf_pipeline
         dbg_q.tag           <= m_tags[dbg_way].tag;
         dbg_q.state         <= m_states[dbg_way];
         dbg_q.uncorrectable <= c_ue_ways_q[dbg_way] && !bypassed;
+        dbg_q.lost_count    <= m_count;
+      end
+
+      post_valid_q <= c_valid_q && c_post;
+      if (c_valid_q && c_post) begin
+        post_addr_q <= c_post_addr;
       end
     end
   end
 
-  assign res_valid_o = res_valid_q;
-  assign res_o       = res_q;
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
-  assign dbg_valid_o = dbg_valid_q;
-  assign dbg_entry_o = dbg_q;
+  assign res_valid_o      = res_valid_q;
+  assign res_o            = res_q;
+  assign err_valid_o      = err_valid_q;
+  assign err_o            = err_q;
+  assign dbg_valid_o      = dbg_valid_q;
+  assign dbg_entry_o      = dbg_q;
+
+  // A post leaves in the cycle of the op's result, or for a scrub in the cycle after its C stage.
+  assign rcv_post_valid_o = post_valid_q;
+  assign rcv_post_addr_o  = post_addr_q;
 
   // W: ENCODE AND WRITE
   // Injection applies once per request: after one write it waits for inj_valid_i to drop.
@@ -567,6 +599,7 @@ module wf_sf_pipeline
   wf_sf_encode u_encode (
       .tags_i      (w_tags_q),
       .states_i    (w_states_q),
+      .lost_count_i(w_count_q),
       .inj_i       (inj_apply),
       .inj_word_i  (inj_word_i),
       .inj_double_i(inj_double_i),
@@ -578,6 +611,7 @@ module wf_sf_pipeline
   wf_sf_encode u_empty_encode (
       .tags_i      (tag_row_t'('0)),
       .states_i    (state_row_t'('0)),
+      .lost_count_i('0),
       .inj_i       (1'b0),
       .inj_word_i  (ECC_WORD_TAG),
       .inj_double_i(1'b0),
@@ -611,11 +645,9 @@ module wf_sf_pipeline
       last_tags_q   <= w_tags_q;
       last_states_q <= w_states_q;
       last_plru_q   <= w_plru_q;
+      last_count_q  <= w_count_q;
     end
   end
-
-  assign rcv_post_valid_o = 1'b0;
-  assign rcv_post_addr_o  = '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -628,6 +660,25 @@ module wf_sf_pipeline
   sharer_t        check_encode_unused;
 
   assign w_entry = w_states_q[w_way_q];
+
+  // Posted way, lost ways and the set's broadcast mode at C
+  logic      post_unknown;
+  way_mask_t lost_mask;
+  logic      broadcast_mode;
+
+  always_comb begin
+    post_unknown = 1'b0;
+    for (int unsigned way = 0; way < SfWays; way++) begin
+      lost_mask[way] = m_tags[way].valid && m_tags[way].lost;
+      if (m_tags[way].valid && !m_tags[way].lost && !excluded[way] && (m_tags[way].tag == local_tag(
+              c_post_addr
+          )) && (m_states[way].state == SF_UNKNOWN)) begin
+        post_unknown = 1'b1;
+      end
+    end
+  end
+
+  assign broadcast_mode = (lost_mask != '0) || (m_count != '0);
 
   wf_sharer_codec u_check_codec (
       .sharers_i  (w_entry.sharers),
@@ -662,6 +713,29 @@ module wf_sf_pipeline
   `WF_ASSERT_NEVER(
       OwnerInSharers,
       w_valid_q && w_hold_q && ((w_entry.state == SF_EM) || (w_entry.state == SF_O)) && owner_listed)
+  `WF_ASSERT_NEVER(PostWithoutUnknownWay, c_valid_q && c_post && !post_unknown)
+  `WF_ASSERT_NEVER(
+      PostFromOtherOutcome,
+      c_valid_q && c_post && (c_op_q.kind != OP_SCRUB) && !(dec_res_valid && (dec_res.outcome == RES_WAIT_SET)))
+  `WF_ASSERT_NEVER(LostWayHit, c_valid_q && ((m_hit & lost_mask) != '0))
+  `WF_ASSERT_NEVER(CountLeavesMax,
+                   c_valid_q && (m_count == LostCountMax) && (c_count_new != LostCountMax))
+  `WF_ASSERT_NEVER(
+      CountJumps,
+      c_valid_q && (c_count_new != m_count) && (c_count_new != m_count + lost_count_t'(1)) && (c_count_new != m_count - lost_count_t'(1)))
+  `WF_ASSERT_NEVER(
+      BroadcastMissNotRecovered,
+      c_valid_q && dec_res_valid && (c_op_q.kind == OP_REQ) && (c_op_q.op != REQ_RCV) && broadcast_mode && (m_hit == '0) && (dec_res.outcome == RES_DONE))
+  `WF_ASSERT_NEVER(
+      ForwardToFailedOwner,
+      c_valid_q && dec_res_valid && dec_res.fwd_valid && failed_mask_i[dec_res.fwd_agent])
+  `WF_ASSERT_NEVER(
+      BinvDataFromFailedOwner,
+      c_valid_q && dec_res_valid && dec_res.binv_owner_valid && failed_mask_i[dec_res.binv_owner])
+  `WF_ASSERT_NEVER(
+      RecoveryTrackerActs,
+      res_valid_o && (res_o.op == REQ_RCV) && (res_o.fwd_valid || res_o.mem_read || res_o.binv_valid || (res_o.inv_mask != '0) || (res_o.cpl != CPL_NONE)))
+  `WF_ASSERT_KNOWN(PostValidKnown, rcv_post_valid_o)
   `WF_ASSERT_KNOWN(ResValidKnown, res_valid_o)
   `WF_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
   `WF_ASSERT_KNOWN(InitDoneKnown, init_done_o)
