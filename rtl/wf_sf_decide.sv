@@ -328,7 +328,8 @@ module wf_sf_decide
     end
   end
 
-  assign commit_o = tracked && (outcome == RES_DONE);
+  // A recovery tracker that finds nothing to rewrite leaves the row alone.
+  assign commit_o = tracked && (outcome == RES_DONE) && (!is_rcv || rcv_write);
   assign entry_write_o = commit_o && (has_way || need_alloc);
   assign entry_way_o = target_way;
   assign plru_o = (entry_write_o && new_valid && (op_i.op != REQ_PUTX) && !is_rcv) ?

@@ -44,42 +44,46 @@ module tb_sf_pipeline;
   logic            inj_done;
   logic            err_valid;
   err_evt_t        err;
+  logic            post_valid;
+  local_addr_t     post_addr;
   way_mask_t       held_tb      [SfSets];
 
   assign held_ways = held_tb[held_set];
 
   wf_sf_pipeline u_dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .init_done_o   (init_done),
-      .new_op_valid_i(ch_valid[NewCh]),
-      .new_op_i      (ch_op[NewCh]),
-      .new_op_ready_o(new_op_ready),
-      .rpl_valid_i   (ch_valid[RplCh]),
-      .rpl_op_i      (ch_op[RplCh]),
-      .rpl_ready_o   (rpl_ready),
-      .maint_valid_i (ch_valid[MaintCh]),
-      .maint_op_i    (ch_op[MaintCh]),
-      .maint_ready_o (maint_ready),
-      .issue_valid_o (issue_valid),
-      .issue_trk_o   (issue_trk),
-      .held_set_o    (held_set),
-      .held_ways_i   (held_ways),
-      .binv_avail_i  (binv_avail),
-      .binv_trk_i    (binv_trk),
-      .parked_i      (parked),
-      .failed_mask_i (failed_mask),
-      .res_valid_o   (res_valid),
-      .res_o         (res),
-      .dbg_valid_o   (dbg_valid),
-      .dbg_entry_o   (dbg_entry),
-      .inj_valid_i   (inj_valid),
-      .inj_word_i    (inj_word),
-      .inj_double_i  (inj_double),
-      .inj_done_o    (inj_done),
-      .sf_write_o    (),
-      .err_valid_o   (err_valid),
-      .err_o         (err)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .init_done_o     (init_done),
+      .new_op_valid_i  (ch_valid[NewCh]),
+      .new_op_i        (ch_op[NewCh]),
+      .new_op_ready_o  (new_op_ready),
+      .rpl_valid_i     (ch_valid[RplCh]),
+      .rpl_op_i        (ch_op[RplCh]),
+      .rpl_ready_o     (rpl_ready),
+      .maint_valid_i   (ch_valid[MaintCh]),
+      .maint_op_i      (ch_op[MaintCh]),
+      .maint_ready_o   (maint_ready),
+      .issue_valid_o   (issue_valid),
+      .issue_trk_o     (issue_trk),
+      .held_set_o      (held_set),
+      .held_ways_i     (held_ways),
+      .binv_avail_i    (binv_avail),
+      .binv_trk_i      (binv_trk),
+      .parked_i        (parked),
+      .failed_mask_i   (failed_mask),
+      .res_valid_o     (res_valid),
+      .res_o           (res),
+      .dbg_valid_o     (dbg_valid),
+      .dbg_entry_o     (dbg_entry),
+      .inj_valid_i     (inj_valid),
+      .inj_word_i      (inj_word),
+      .inj_double_i    (inj_double),
+      .inj_done_o      (inj_done),
+      .sf_write_o      (),
+      .err_valid_o     (err_valid),
+      .err_o           (err),
+      .rcv_post_valid_o(post_valid),
+      .rcv_post_addr_o (post_addr)
   );
 
   // SCORE
@@ -109,8 +113,10 @@ module tb_sf_pipeline;
     agent_mask_t mask;
   } entry_t;
 
-  entry_t              model_row [SfSets] [SfWays];
-  bit     [SfWays-2:0] model_plru[SfSets];
+  entry_t                   model_row  [SfSets]                                            [SfWays];
+  bit          [SfWays-2:0] model_plru [SfSets];
+  int unsigned              model_count[SfSets];  // lost-line count, sticky at its maximum
+  localparam int unsigned CountMax = 15;
 
   function automatic entry_t empty_entry();
     entry_t e;
@@ -276,11 +282,19 @@ module tb_sf_pipeline;
     int unsigned due;
     entry_t      entry;
     bit          uncorrectable;
+    int unsigned count;
   } exp_dbg_t;
+
+  typedef struct {
+    int unsigned due;
+    local_addr_t addr;
+  } exp_post_t;
 
   exp_res_t    exp_res[$];
   exp_err_t    exp_err[$];
   exp_dbg_t    exp_dbg[$];
+  exp_post_t   exp_post[$];
+  local_addr_t post_log[$];
   int unsigned exp_inj[$];
   sf_result_t  last_res;
   sf_result_t  res_log[$];
@@ -298,17 +312,13 @@ module tb_sf_pipeline;
     ev = '0;
     ev.set = set_t'(set);
 
+    // A single lost tag word comes back as it was stored, LOST or not.
     for (int w = 0; w < SfWays; w++) begin
-      if (d.tag2[w]) begin
-        if (n_tag >= 2 || d.parity2) begin
-          model_row[set][w] = empty_entry();
-          model_row[set][w].valid = 1;
-          model_row[set][w].lost = 1;
-          model_row[set][w].state = SF_UNKNOWN;
-        end else if (model_row[set][w].valid &&
-                     (model_row[set][w].state == SF_UNKNOWN || d.state2[w])) begin
-          model_row[set][w].lost = 1;
-        end
+      if (d.tag2[w] && (n_tag >= 2 || d.parity2)) begin
+        model_row[set][w] = empty_entry();
+        model_row[set][w].valid = 1;
+        model_row[set][w].lost = 1;
+        model_row[set][w].state = SF_UNKNOWN;
       end
       if (model_row[set][w].lost || (d.state2[w] && model_row[set][w].valid)) begin
         model_row[set][w].state  = SF_UNKNOWN;
@@ -317,6 +327,7 @@ module tb_sf_pipeline;
         model_row[set][w].mask   = '0;
       end
     end
+    if (d.parity2) model_count[set] = CountMax;
 
     first = -1;
     if (d.tag2 != 0) begin
@@ -386,11 +397,27 @@ module tb_sf_pipeline;
 
     if (op.kind == OP_DEBUG) begin
       int w = int'(op.trk[WayW-1:0]);
-      exp_dbg.push_back('{due: c + 1, entry: model_row[set][w], uncorrectable: ue_ways[w]});
+      exp_dbg.push_back('{due: c + 1, entry: model_row[set][w], uncorrectable: ue_ways[w],
+                        count: model_count[set]});
+    end else if (op.kind == OP_SCRUB) begin
+      int post_way = -1;
+      for (int w = SfWays - 1; w >= 0; w--) begin
+        entry_t e = model_row[set][w];
+        if (e.valid && !e.lost && e.state == SF_UNKNOWN && !excluded[w]) post_way = w;
+      end
+      if (post_way >= 0) begin
+        exp_post.push_back('{due: c + 1, addr: {model_row[set][post_way].tag, set_t'(set)}});
+      end
     end else if (op.kind == OP_REQ || op.kind == OP_REBUILD) begin
       int          hit = -1;
       int          lost_way = -1;
       int          invalid_way = -1;
+      int          reuse_way = -1;
+      int          post_way = -1;
+      bit          rcv = op.op == REQ_RCV;
+      bit          broadcast;
+      bit          found;
+      bit          reuse = 0;
       bit          unknown_hit;
       bit          rb_valid;
       entry_t      rb;
@@ -421,8 +448,11 @@ module tb_sf_pipeline;
         if (e.valid && !e.lost && e.tag == tag) hit = w;
         if (e.valid && e.lost) lost_way = w;
         if (!e.valid) invalid_way = w;
+        if (e.valid && e.lost && !excluded[w]) reuse_way = w;
+        if (e.valid && !e.lost && e.state == SF_UNKNOWN && !excluded[w]) post_way = w;
       end
       unknown_hit = hit >= 0 && model_row[set][hit].state == SF_UNKNOWN;
+      broadcast = lost_way >= 0 || model_count[set] != 0;
 
       // rebuilt entry
       rb = empty_entry();
@@ -440,6 +470,7 @@ module tb_sf_pipeline;
         end
         rb = sharers_from(rb, others);
       end
+      found = op.kind == OP_REBUILD && !rcv && hit < 0 && rb_valid;
 
       // victim race
       for (int back = 2; back >= 1; back--) begin
@@ -452,8 +483,19 @@ module tb_sf_pipeline;
 
       if (race || parked[op.trk]) begin
         r.outcome = RES_WAIT_VICTIM;
-      end else if (op.kind == OP_REQ && (unknown_hit || (hit < 0 && lost_way >= 0))) begin
+      end else if (op.kind == OP_REQ && (unknown_hit || (hit < 0 && broadcast && !rcv))) begin
         r.outcome = RES_NEED_RECOVER;
+      end else if (rcv) begin
+        // recovery tracker: rewrites a way that is still UNKNOWN, and nothing else
+        r.outcome = RES_DONE;
+        if (op.kind == OP_REBUILD && unknown_hit) begin
+          write = 1;
+          hold = 1;
+          target = hit;
+          r.way = way_t'(hit);
+          r.way_valid = rb_valid;
+          model_row[set][hit] = rb_valid ? rb : empty_entry();
+        end
       end else begin
         if (op.kind == OP_REBUILD && (unknown_hit || (hit < 0 && rb_valid))) begin
           cur = rb;
@@ -548,16 +590,27 @@ module tb_sf_pipeline;
         r.inv_mask &= ~failed_mask;
         if (nxt.state == SF_S) nxt.owner = '0;
 
-        // way
+        // failed forward owner: memory data, poisoned
+        if (r.fwd_valid && failed_mask[r.fwd_agent]) begin
+          r.fwd_valid = 0;
+          r.mem_read = 1;
+          r.cpl = CPL_DAT;
+          r.poison = 1;
+        end
+
+        // way: hit, LOST way for a found line, invalid, unheld LOST, PLRU
         r.outcome = RES_DONE;
         if (hit >= 0) begin
           target = hit;
-        end else if (op.kind == OP_REBUILD && rb_valid && lost_way >= 0) begin
+        end else if (found && lost_way >= 0) begin
           target = lost_way;
         end else if (!nxt_valid) begin
           target = -1;
         end else if (invalid_way >= 0) begin
           target = invalid_way;
+        end else if (reuse_way >= 0) begin
+          target = reuse_way;
+          reuse  = 1;
         end else begin
           way_mask_t eligible = '0;
           for (int w = 0; w < SfWays; w++) begin
@@ -567,6 +620,10 @@ module tb_sf_pipeline;
           victim = plru_pick(model_plru[set], eligible);
           if (victim < 0) begin
             r.outcome = RES_WAIT_SET;
+            if (post_way >= 0) begin
+              exp_post.push_back('{due: c + 1, addr: {model_row[set][post_way].tag, set_t'(set)}
+                                 });
+            end
           end else if (!binv_avail) begin
             r.outcome = RES_WAIT_BINV;
           end else begin
@@ -578,7 +635,8 @@ module tb_sf_pipeline;
             r.binv_addr = {ve.tag, set_t'(set)};
             r.binv_mask = (holders_of(ve) |
                            (vowned ? agent_mask_t'(1) << ve.owner : '0)) & ~failed_mask;
-            r.binv_owner_valid = vowned;
+            r.binv_owner_valid = vowned && !failed_mask[ve.owner];
+            r.binv_poison = vowned && failed_mask[ve.owner];
             r.binv_owner = vowned ? ve.owner : '0;
             victims[c%Hist] = '{valid: 1, line: r.binv_addr, trk: binv_trk};
           end
@@ -591,8 +649,15 @@ module tb_sf_pipeline;
           r.mem_read = 0;
           r.cpl = CPL_NONE;
           r.grant = GRANT_I;
+          r.poison = 0;
         end else begin
           write = 1;
+          if (reuse && model_count[set] != CountMax) begin
+            model_count[set]++;
+          end else if (found && lost_way < 0 && model_count[set] != 0 &&
+                       model_count[set] != CountMax) begin
+            model_count[set]--;
+          end
           if (target >= 0) begin
             hold = 1;
             r.way = way_t'(target);
@@ -626,6 +691,14 @@ module tb_sf_pipeline;
         ECC_WORD_STATE:
         if (inj_double) damage[wr.set].state2[w] = 1;
         else damage[wr.set].state1[w] = 1;
+        ECC_WORD_PAIR:
+        if (inj_double) begin
+          damage[wr.set].tag2[w]   = 1;
+          damage[wr.set].tag2[w^1] = 1;
+        end else begin
+          damage[wr.set].tag1[w]   = 1;
+          damage[wr.set].tag1[w^1] = 1;
+        end
         default:
         if (inj_double) damage[wr.set].parity2 = 1;
         else damage[wr.set].parity1 = 1;
@@ -643,21 +716,22 @@ module tb_sf_pipeline;
         a.agent == e.agent && a.txn == e.txn && a.addr == e.addr && a.set == e.set &&
         a.way_valid == e.way_valid && a.fwd_valid == e.fwd_valid && a.inv_mask == e.inv_mask &&
         a.mem_read == e.mem_read && a.cpl == e.cpl && a.grant == e.grant &&
-        a.binv_valid == e.binv_valid;
+        a.binv_valid == e.binv_valid && a.poison == e.poison;
     if (e.way_valid) ok &= a.way == e.way;
     if (e.fwd_valid) ok &= a.fwd_op == e.fwd_op && a.fwd_agent == e.fwd_agent;
     if (e.binv_valid) begin
       ok &= a.binv_trk == e.binv_trk && a.binv_addr == e.binv_addr &&
-          a.binv_mask == e.binv_mask && a.binv_owner_valid == e.binv_owner_valid;
+          a.binv_mask == e.binv_mask && a.binv_owner_valid == e.binv_owner_valid &&
+          a.binv_poison == e.binv_poison;
       if (e.binv_owner_valid) ok &= a.binv_owner == e.binv_owner;
     end
     if (e.outcome == RES_WAIT_VICTIM && !parked[e.trk]) ok &= a.wait_trk == e.wait_trk;
     return ok;
   endfunction
 
-  function automatic bit same_entry(sf_debug_entry_t a, entry_t e, bit ue);
+  function automatic bit same_entry(sf_debug_entry_t a, entry_t e, bit ue, int unsigned count);
     entry_t got;
-    bit ok = a.tag_valid == e.valid && a.uncorrectable == ue;
+    bit ok = a.tag_valid == e.valid && a.uncorrectable == ue && a.lost_count == count;
     if (!e.valid) return ok;
     got = decode_field(e, a.state.sharers);
     ok &= a.tag_lost == e.lost && a.tag == e.tag && a.state.state == e.state;
@@ -704,13 +778,33 @@ module tb_sf_pipeline;
       if (exp_dbg.size() == 0 || exp_dbg[0].due != k) begin
         check(0, $sformatf("unexpected debug entry at cycle %0d", k));
       end else begin
-        check(same_entry(dbg_entry, exp_dbg[0].entry, exp_dbg[0].uncorrectable), $sformatf(
-              "debug entry cycle %0d: got %p, expected %p", k, dbg_entry, exp_dbg[0].entry));
+        check(same_entry(dbg_entry, exp_dbg[0].entry, exp_dbg[0].uncorrectable, exp_dbg[0].count),
+              $sformatf(
+              "debug entry cycle %0d: got %p, expected %p count %0d",
+              k,
+              dbg_entry,
+              exp_dbg[0].entry,
+              exp_dbg[0].count
+              ));
         void'(exp_dbg.pop_front());
       end
     end else if (exp_dbg.size() != 0 && exp_dbg[0].due == k) begin
       check(0, $sformatf("missing debug entry at cycle %0d", k));
       void'(exp_dbg.pop_front());
+    end
+
+    if (post_valid) begin
+      post_log.push_back(post_addr);
+      if (exp_post.size() == 0 || exp_post[0].due != k) begin
+        check(0, $sformatf("unexpected post of line %0h at cycle %0d", post_addr, k));
+      end else begin
+        check(post_addr == exp_post[0].addr, $sformatf(
+              "post cycle %0d: got line %0h, expected %0h", k, post_addr, exp_post[0].addr));
+        void'(exp_post.pop_front());
+      end
+    end else if (exp_post.size() != 0 && exp_post[0].due == k) begin
+      check(0, $sformatf("missing post at cycle %0d", k));
+      void'(exp_post.pop_front());
     end
 
     if (inj_done) begin
@@ -739,6 +833,7 @@ module tb_sf_pipeline;
       held_tb[s] = '0;
       damage[s] = '{default: '0};
       model_plru[s] = '0;
+      model_count[s] = 0;
       for (int w = 0; w < SfWays; w++) model_row[s][w] = empty_entry();
     end
     for (int h = 0; h < Hist; h++) begin
@@ -888,7 +983,7 @@ module tb_sf_pipeline;
       if (queue_op[0].size() == 0 && queue_op[1].size() == 0 && queue_op[2].size() == 0 &&
           !ch_valid[0] && !ch_valid[1] && !ch_valid[2] && inflight.size() == 0 &&
           exp_res.size() == 0 && exp_err.size() == 0 && exp_dbg.size() == 0 &&
-          exp_inj.size() == 0) begin
+          exp_post.size() == 0 && exp_inj.size() == 0) begin
         quiet++;
       end else begin
         quiet = 0;
@@ -902,6 +997,7 @@ module tb_sf_pipeline;
     $display("[%0d] %s", cyc, name);
     res_log.delete();
     err_log.delete();
+    post_log.delete();
     binv_avail = 1'b1;
     binv_trk = trk_t'(NumTrk - 1);
     parked = '0;
@@ -1269,8 +1365,15 @@ module tb_sf_pipeline;
     inject_wait();
     run(NewCh, req(REQ_GETS, 2, line(44, 1800)));
     run_damaged(NewCh, req(REQ_GETS, 3, line(44, 1801)), double_flip(0));
-    check(last_res.outcome == RES_NEED_RECOVER, "rebuilt tag of an UNKNOWN way comes back LOST");
+    check(last_res.outcome == RES_DONE,
+          "rebuilt UNKNOWN way keeps its tag, the set is not in broadcast");
     run(MaintCh, maint(OP_DEBUG, 44, 0));
+    check(
+        dbg_entry.tag_valid && !dbg_entry.tag_lost && dbg_entry.tag == tag_t'(1800) &&
+              dbg_entry.state.state == SF_UNKNOWN,
+        "UNKNOWN way rebuilt with its tag");
+    run(NewCh, req(REQ_GETS, 4, line(44, 1800)));
+    check(last_res.outcome == RES_NEED_RECOVER, "rebuilt UNKNOWN way still needs recovery");
     run(RplCh, rebuild(REQ_GETS, 5, line(44, 1800), 'b1100, 1'b0, 0));
     run(MaintCh, maint(OP_DEBUG, 44, 0));
 
@@ -1288,6 +1391,304 @@ module tb_sf_pipeline;
     drain();
   endtask
 
+  // LOST WAYS AND THE LOST-LINE COUNT
+  function automatic sf_op_t rcv_req(local_addr_t addr);
+    return req(REQ_RCV, 0, addr);
+  endfunction
+
+  function automatic sf_op_t rcv_rebuild(local_addr_t addr, agent_mask_t holders, bit owner_valid,
+                                         int unsigned owner);
+    return rebuild(REQ_RCV, 0, addr, holders, owner_valid, owner);
+  endfunction
+
+  // One op whose row write carries an injection.
+  task automatic run_injected(int ch, sf_op_t op, ecc_word_e word, bit double_bit);
+    inject(word, double_bit);
+    run(ch, op);
+    check(inj_seen, $sformatf("op on line %0h wrote no row for the injection", op.addr));
+    inj_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Line of a known way of the set, for an op that hits and writes that way.
+  function automatic local_addr_t way_line(int unsigned set, int unsigned way);
+    check(
+        model_row[set][way].valid && !model_row[set][way].lost &&
+              model_row[set][way].state != SF_UNKNOWN,
+        $sformatf("way %0d of set %0d known", way, set));
+    return {model_row[set][way].tag, set_t'(set)};
+  endfunction
+
+  task automatic debug_way(int unsigned set, int unsigned way);
+    run(MaintCh, maint(OP_DEBUG, set, way));
+  endtask
+
+  task automatic test_lost_count();
+    int unsigned set = 48;
+    local_addr_t lost_line;
+    start("lost-line count");
+    fill_set(set, 3000, SfWays);
+    run_injected(NewCh, req(REQ_GETS, 2, line(set, 3002)), ECC_WORD_PAIR, 1'b1);
+    debug_way(set, 2);
+    check(dbg_entry.tag_valid && dbg_entry.tag_lost && dbg_entry.lost_count == 0,
+          "pair injection: way 2 LOST, count 0");
+    debug_way(set, 3);
+    check(dbg_entry.tag_lost && dbg_entry.state.state == SF_UNKNOWN, "pair injection: way 3 LOST");
+
+    run(NewCh, req(REQ_GETS, 5, line(set, 3100)));
+    check(last_res.outcome == RES_NEED_RECOVER, "miss beside LOST ways at count 0 is recovered");
+    run(NewCh, req(REQ_PUTX, 5, line(set, 3101)));
+    check(last_res.outcome == RES_NEED_RECOVER, "PUTX miss in broadcast mode is recovered");
+    run(NewCh, req(REQ_GETS, 6, line(set, 3000)));
+    check(last_res.outcome == RES_DONE, "hit beside LOST ways");
+
+    run(RplCh, rebuild(REQ_GETS, 5, line(set, 3100), '0, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && last_res.way == 2 && !last_res.binv_valid,
+          "LOST way reused without a snoop");
+    debug_way(set, 2);
+    check(dbg_entry.lost_count == 1 && !dbg_entry.tag_lost, "reuse counts the line: count 1");
+    run(RplCh, rebuild(REQ_GETX, 7, line(set, 3102), '0, 1'b0, 0));
+    check(last_res.way == 3 && !last_res.binv_valid, "second LOST way reused");
+    debug_way(set, 3);
+    check(dbg_entry.lost_count == 2, "count 2");
+
+    run(NewCh, req(REQ_GETS, 8, line(set, 3103)));
+    check(last_res.outcome == RES_NEED_RECOVER, "count alone keeps the set in broadcast");
+    run(RplCh, rebuild(REQ_GETS, 8, line(set, 3002), agent_mask_t'(1) << 2, 1'b1, 2));
+    check(last_res.outcome == RES_DONE && last_res.binv_valid && last_res.fwd_valid,
+          "line found with holders and no LOST way allocates normally");
+    debug_way(set, 0);
+    check(dbg_entry.lost_count == 1, "found line leaves the count: count 1");
+    run(RplCh, rebuild(REQ_GETS, 9, line(set, 3003), agent_mask_t'(1) << 3, 1'b1, 3));
+    debug_way(set, 0);
+    check(dbg_entry.lost_count == 0, "count back to 0");
+    run(NewCh, req(REQ_GETS, 10, line(set, 3104)));
+    check(last_res.outcome == RES_DONE, "miss at count 0 without LOST ways allocates");
+    run(RplCh, rebuild(REQ_GETS, 11, line(set, 3105), agent_mask_t'(1) << 4, 1'b0, 0));
+    debug_way(set, 0);
+    check(dbg_entry.lost_count == 0, "count does not wrap below 0");
+
+    // the parity word of the set fails: count saturates and stays
+    run_injected(NewCh, req(REQ_GETS, 12, way_line(set, 0)), ECC_WORD_PARITY, 1'b1);
+    debug_way(set, 0);
+    check(dbg_entry.lost_count == LostCountMax, "parity-word error sets the count to its maximum");
+    run(NewCh, req(REQ_GETS, 12, line(set, 3106)));
+    check(last_res.outcome == RES_NEED_RECOVER, "miss at maximum count is recovered");
+    run(RplCh, rebuild(REQ_GETS, 12, line(set, 3106), agent_mask_t'(1) << 13, 1'b0, 0));
+    debug_way(set, 0);
+    check(dbg_entry.lost_count == LostCountMax, "maximum is never decremented");
+    lost_line = way_line(set, 4);
+    run_injected(NewCh, req(REQ_GETS, 6, lost_line), ECC_WORD_PAIR, 1'b1);
+    run(NewCh, req(REQ_GETS, 14, lost_line));
+    check(last_res.outcome == RES_NEED_RECOVER, "line of a LOST way misses");
+    run(RplCh, rebuild(REQ_GETS, 14, line(set, 3107), '0, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && !last_res.binv_valid, "LOST reuse at the maximum");
+    run(RplCh, rebuild(REQ_GETS, 14, lost_line, 'b1000001, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && !last_res.binv_valid, "found line goes into a LOST way");
+    debug_way(set, 0);
+    check(dbg_entry.lost_count == LostCountMax, "count stays at its maximum");
+  endtask
+
+  task automatic test_lost_rewrites();
+    int unsigned set = 52;
+    start("parity and tag errors on LOST ways");
+    fill_set(set, 3200, SfWays);
+    run_injected(NewCh, req(REQ_GETS, 4, line(set, 3204)), ECC_WORD_PAIR, 1'b1);
+    debug_way(set, 4);
+    run_injected(NewCh, req(REQ_GETS, 0, line(set, 3200)), ECC_WORD_PARITY, 1'b1);
+    debug_way(set, 4);
+    check(dbg_entry.tag_lost && dbg_entry.lost_count == LostCountMax,
+          "parity-word error keeps LOST ways and sets the count");
+    debug_way(set, 5);
+    check(dbg_entry.tag_lost, "both LOST ways kept");
+    run_damaged(MaintCh, maint(OP_DEBUG, set, 4), double_flip(4));
+    check(dbg_entry.tag_lost && dbg_entry.uncorrectable, "LOST way rebuilt from parity stays LOST");
+    run_damaged(MaintCh, maint(OP_DEBUG, set, 6), double_flip(4) | double_flip(6));
+    check(dbg_entry.tag_lost, "two tag words fail: second way LOST");
+    debug_way(set, 4);
+    check(dbg_entry.tag_lost, "two tag words fail: LOST way stays LOST");
+    run_damaged(MaintCh, maint(OP_DEBUG, set, 0), double_flip(0) | double_flip(1));
+    debug_way(set, 1);
+    check(dbg_entry.tag_lost, "two tag words fail: both LOST");
+
+    start("pair injection, single bits");
+    fill_set(set + 1, 3300, 4);
+    run_injected(NewCh, req(REQ_GETS, 2, line(set + 1, 3302)), ECC_WORD_PAIR, 1'b0);
+    run(NewCh, req(REQ_GETS, 9, line(set + 1, 3303)));
+    check(
+        err_log.size() == 1 && err_log[0].cls == ERR_SF_CE && err_log[0].word == ECC_WORD_TAG &&
+              err_log[0].way == 2,
+        "pair of single-bit errors corrected");
+    check(last_res.outcome == RES_DONE && last_res.fwd_valid, "hit on the corrected neighbour");
+    run_injected(NewCh, req(REQ_PUTX, 9, line(set + 1, 3310)), ECC_WORD_PAIR, 1'b1);
+    debug_way(set + 1, 0);
+    check(dbg_entry.tag_lost, "write that commits no way injects into ways 0 and 1");
+    debug_way(set + 1, 1);
+    check(dbg_entry.tag_lost, "way 1 LOST");
+  endtask
+
+  task automatic test_full_of_unknown();
+    int unsigned set = 56;
+    start("set of UNKNOWN ways: posts");
+    fill_set(set, 4000, SfWays);
+    for (int unsigned w = 0; w < SfWays; w++) begin
+      run_injected(NewCh, req(REQ_GETS, w % NumAgents, line(set, 4000 + w)), ECC_WORD_STATE, 1'b1);
+    end
+    post_log.delete();
+    run(NewCh, req(REQ_GETS, 1, line(set, 4100)));
+    check(last_res.outcome == RES_WAIT_SET, "no way but UNKNOWN ones: WAIT_SET");
+    check(post_log.size() == 1 && post_log[0] == line(set, 4000), "lowest UNKNOWN way posted");
+    @(negedge clk);
+    held_tb[set][0] = 1'b1;
+    post_log.delete();
+    run(RplCh, req(REQ_GETS, 1, line(set, 4100)));
+    check(post_log.size() == 1 && post_log[0] == line(set, 4001), "held UNKNOWN way not posted");
+    @(negedge clk);
+    held_tb[set] = '1;
+    post_log.delete();
+    run(RplCh, req(REQ_GETS, 1, line(set, 4100)));
+    check(last_res.outcome == RES_WAIT_SET && post_log.size() == 0, "no post when all are held");
+    post_log.delete();
+    run(MaintCh, maint(OP_SCRUB, set, 0));
+    check(post_log.size() == 0, "scrub posts no held way");
+    @(negedge clk);
+    held_tb[set] = 'b11;
+    run(MaintCh, maint(OP_SCRUB, set, 0));
+    check(post_log.size() == 1 && post_log[0] == line(set, 4002),
+          "scrub posts an unheld UNKNOWN way");
+    @(negedge clk);
+    held_tb[set] = '0;
+    // the posts are served on recovery trackers
+    send(MaintCh, maint(OP_SCRUB, set, 0), 0);
+    send(NewCh, req(REQ_GETS, 3, line(set, 4100)), 0);
+    drain();
+
+    start("recovery tracker ops");
+    run(NewCh, rcv_req(line(set, 4000)));
+    check(last_res.outcome == RES_NEED_RECOVER, "REQ_RCV hit on UNKNOWN needs recovery");
+    run(RplCh, rcv_rebuild(line(set, 4000), '0, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && !last_res.way_valid && last_res.cpl == CPL_NONE,
+          "REQ_RCV rebuild without holders invalidates the way");
+    debug_way(set, 0);
+    check(!dbg_entry.tag_valid, "way 0 invalid");
+    run(RplCh, rcv_rebuild(line(set, 4001), agent_mask_t'(1) << 1, 1'b1, 1));
+    check(last_res.outcome == RES_DONE && last_res.way_valid && last_res.way == 1,
+          "REQ_RCV rebuild writes the rebuilt entry");
+    debug_way(set, 1);
+    check(dbg_entry.state.state == SF_EM && dbg_entry.state.owner == agent_t'(1),
+          "rebuilt entry EM, owner 1");
+    run(RplCh, rcv_rebuild(line(set, 4001), agent_mask_t'(1) << 2, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && !last_res.way_valid, "REQ_RCV rebuild of a known way");
+    run(NewCh, rcv_req(line(set, 4001)));
+    check(last_res.outcome == RES_DONE && last_res.cpl == CPL_NONE && !last_res.mem_read,
+          "REQ_RCV hit on a known way");
+    run(NewCh, rcv_req(line(set, 4200)));
+    check(last_res.outcome == RES_DONE && !last_res.way_valid, "REQ_RCV miss");
+    run(RplCh, rcv_rebuild(line(set, 4200), agent_mask_t'(1) << 2, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && !last_res.way_valid,
+          "REQ_RCV rebuild miss never allocates");
+    run(RplCh, req(REQ_GETS, 1, line(set, 4100)));
+    check(last_res.outcome == RES_DONE && last_res.way == 0, "waiting request takes the freed way");
+
+    start("LOST and UNKNOWN ways");
+    run_injected(RplCh, rebuild(REQ_GETS, 2, line(set, 4002), agent_mask_t'(1) << 2, 1'b1, 2),
+                 ECC_WORD_PAIR, 1'b1);
+    run(NewCh, req(REQ_GETS, 5, line(set, 4300)));
+    check(last_res.outcome == RES_NEED_RECOVER, "miss beside LOST ways");
+    run(NewCh, rcv_req(line(set, 4300)));
+    check(last_res.outcome == RES_DONE && !last_res.way_valid, "REQ_RCV miss in broadcast mode");
+    @(negedge clk);
+    held_tb[set][2] = 1'b1;
+    run(RplCh, rebuild(REQ_GETS, 5, line(set, 4300), '0, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && last_res.way == 3 && !last_res.binv_valid,
+          "unheld LOST way reused");
+    @(negedge clk);
+    held_tb[set] = 'b1111;
+    post_log.delete();
+    run(RplCh, rebuild(REQ_GETX, 6, line(set, 4301), '0, 1'b0, 0));
+    check(last_res.outcome == RES_WAIT_SET && post_log.size() == 1 && post_log[0] == line(set, 4004
+          ), "held LOST way not reused, UNKNOWN way posted");
+    @(negedge clk);
+    held_tb[set] = '0;
+    run(RplCh, rebuild(REQ_GETX, 6, line(set, 4301), '0, 1'b0, 0));
+    check(last_res.outcome == RES_DONE && last_res.way == 2, "LOST way reused once free");
+    debug_way(set, 2);
+    check(dbg_entry.lost_count == 2, "two reuses counted");
+  endtask
+
+  task automatic test_failed_owner();
+    int unsigned set = 60;
+    int v;
+    agent_t owner;
+    start("failed owners");
+    run(NewCh, req(REQ_GETX, 3, line(set, 4400)));
+    run(NewCh, req(REQ_GETS, 6, line(set, 4400)));
+    @(negedge clk);
+    failed_mask = agent_mask_t'(1) << 3;
+    run(NewCh, req(REQ_GETS, 4, line(set, 4400)));
+    check(
+        !last_res.fwd_valid && last_res.mem_read && last_res.poison && last_res.cpl == CPL_DAT &&
+              last_res.grant == GRANT_S,
+        "GETS: no forward to a failed owner, poisoned memory data");
+    run(NewCh, req(REQ_GETX, 5, line(set, 4400)));
+    check(
+        !last_res.fwd_valid && last_res.mem_read && last_res.poison && last_res.cpl == CPL_DAT &&
+              last_res.grant == GRANT_M && last_res.inv_mask == ((agent_mask_t'(1) << 4) |
+              (agent_mask_t'(1) << 6)),
+        "GETX: no forward, INV to the other sharers");
+    run(NewCh, req(REQ_GETS, 7, line(set, 4400)));
+    check(last_res.fwd_valid && !last_res.poison, "forward to a live owner");
+    @(negedge clk);
+    failed_mask = '0;
+    fill_set(set, 4500, SfWays);
+    v = predict_victim(set);
+    owner = model_row[set][v].owner;
+    @(negedge clk);
+    failed_mask = agent_mask_t'(1) << owner;
+    run(NewCh, req(REQ_GETS, 9, line(set, 4600)));
+    check(
+        last_res.binv_valid && !last_res.binv_owner_valid && last_res.binv_poison &&
+              !last_res.binv_mask[owner],
+        "victim of a failed owner is poisoned");
+    run(NewCh, req(REQ_GETS, 9, line(set, 4601)));
+    check(last_res.binv_valid && !last_res.binv_poison, "victim of a live owner");
+  endtask
+
+  // Count carried by the bypass from W and from the row written the cycle before
+  int unsigned count_from_w = 0;
+  int unsigned count_from_last = 0;
+
+  always @(posedge clk) begin
+    if (u_dut.c_valid_q && u_dut.from_w && u_dut.w_count_q != 0) count_from_w++;
+    if (u_dut.c_valid_q && !u_dut.from_w && u_dut.from_last && u_dut.last_count_q != 0)
+      count_from_last++;
+  end
+
+  task automatic test_bypass_count();
+    int unsigned set = 84;
+    start("bypass carries the count");
+    for (int round = 0; round < 2; round++) begin
+      fill_set(set + 4 * round, 5000, SfWays);
+      run_injected(NewCh, req(REQ_GETS, 0, line(set + 4 * round, 5000)), ECC_WORD_PAIR, 1'b1);
+      debug_way(set + 4 * round, 0);
+      send(RplCh, rebuild(REQ_GETS, 1, line(set + 4 * round, 5100), '0, 1'b0, 0), 0);
+      send(RplCh, rebuild(REQ_GETS, 2, line(set + 4 * round, 5101), '0, 1'b0, 0), round);
+      send(RplCh, rebuild(REQ_GETS, 3, line(set + 4 * round, 5102), '0, 1'b0, 0), round);
+      send(RplCh, rebuild(REQ_GETS, 4, line(set + 4 * round, 5000), 'b10001, 1'b0, 0), round);
+      send(RplCh, rebuild(REQ_GETS, 5, line(set + 4 * round, 5001), 'b100001, 1'b0, 0), round);
+      send(NewCh, req(REQ_GETS, 6, line(set + 4 * round, 5103)), 2);
+      send(MaintCh, maint(OP_DEBUG, set + 4 * round, 0), 0);
+      drain();
+      debug_way(set + 4 * round, 1);
+      check(dbg_entry.lost_count == 0, $sformatf("count back to 0, round %0d", round));
+    end
+    check(count_from_w > 0 && count_from_last > 0, $sformatf(
+          "count bypassed from W %0d times and from the last row %0d times",
+          count_from_w,
+          count_from_last
+          ));
+  endtask
+
   task automatic test_random(int unsigned count);
     int unsigned seed = 32'h5eed_0001;
     int unsigned plusarg_seed;
@@ -1300,6 +1701,10 @@ module tb_sf_pipeline;
       req_op_e kind = req_op_e'($urandom % 4);
       int unsigned agent = $urandom % NumAgents;
       seed = 0;
+      if ($urandom % 16 == 0) begin
+        kind  = REQ_RCV;
+        agent = 0;
+      end
       if (pick < 70) begin
         send(NewCh, req(kind, agent, addr), $urandom % 3);
       end else if (pick < 85) begin
@@ -1324,7 +1729,7 @@ module tb_sf_pipeline;
         drain();
         parked = '0;
         binv_avail = 1'b1;
-        inject(ecc_word_e'($urandom % 3), ($urandom % 2) == 1);
+        inject(ecc_word_e'($urandom % 4), ($urandom % 2) == 1);
         // An op that writes nothing leaves the injection armed, so keep trying, last in a clean set.
         for (int try_count = 0; try_count < 8 && !inj_seen; try_count++) begin
           send(NewCh, req(REQ_GETS, agent, line(try_count < 6 ? set : 100, 2000 + $urandom % 40)),
@@ -1369,6 +1774,11 @@ module tb_sf_pipeline;
     test_victims();
     test_race();
     test_ecc();
+    test_lost_count();
+    test_lost_rewrites();
+    test_full_of_unknown();
+    test_failed_owner();
+    test_bypass_count();
     test_random(4000);
     start("end");
 
