@@ -1730,10 +1730,15 @@ module tb_sf_pipeline;
         parked = '0;
         binv_avail = 1'b1;
         inject(ecc_word_e'($urandom % 4), ($urandom % 2) == 1);
-        // An op that writes nothing leaves the injection armed, so keep trying, last in a clean set.
+        // An op that writes nothing leaves the injection armed, so keep trying, last with rebuilds,
+        // which allocate even in a set in broadcast mode.
         for (int try_count = 0; try_count < 8 && !inj_seen; try_count++) begin
-          send(NewCh, req(REQ_GETS, agent, line(try_count < 6 ? set : 100, 2000 + $urandom % 40)),
-               0);
+          if (try_count < 6) begin
+            send(NewCh, req(REQ_GETS, agent, line(set, 2000 + $urandom % 40)), 0);
+          end else begin
+            send(RplCh, rebuild(
+                 REQ_GETS, agent, line(100 + try_count, 2000 + $urandom % 40), '0, 1'b0, 0), 0);
+          end
           drain();
         end
         inject_wait();
