@@ -19,7 +19,7 @@ module wf_req_ingress
     // tracker allocation
     input  trk_mask_t                                gen_free_i,
     input  logic                                     hoff_free_i,
-    input  logic        [        NumRcvTrk-1:0]          rcv_free_i,
+    input  logic        [    NumRcvTrk-1:0]          rcv_free_i,
     // recovery requests from the RAS unit
     input  logic                                     rcv_req_valid_i,
     input  local_addr_t                              rcv_req_addr_i,
@@ -59,6 +59,7 @@ module wf_req_ingress
   localparam int unsigned WqIdxW = $clog2(WaitDepth);
   localparam int unsigned ClassW = 1;
   localparam int unsigned CamLookups = NumReqClasses;
+  localparam int unsigned RcvPort = int'(CLASS_WB);  // CAM lookup port lent to the recovery line
 
   // PRIORITY HELPERS
   function automatic trk_mask_t trk_lowest(trk_mask_t value);
@@ -162,8 +163,27 @@ module wf_req_ingress
 
   assign req_crd_rtn_o = crd_rtn;
 
+  // RECOVERY TURN
+  // A line from the RAS queue is looked up in the cycle after it is seen with a free recovery
+  // tracker, on the CAM port of the WB class, so the port select comes from a flop. Turns
+  // alternate with request cycles, so neither waits long for the other.
+  logic rcv_turn_q;
+  logic rcv_cycle;
+  logic rcv_held;
+  logic rcv_admit;
+  logic rcv_drop;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcv_turn_q <= 1'b0;
+    end else begin
+      rcv_turn_q <= init_done_i && rcv_req_valid_i && (|rcv_free_i) && !rcv_turn_q;
+    end
+  end
+
   // HAZARD CAM AND WAIT QUEUE
   local_addr_t [CamLookups-1:0] head_line;
+  local_addr_t [CamLookups-1:0] lookup_line;
   local_addr_t alloc_line;
   logic [1:0] cam_move;
   trk_t [1:0] cam_move_trk;
@@ -193,7 +213,11 @@ module wf_req_ingress
 
   always_comb begin
     for (int unsigned c = 0; c < CamLookups; c++) begin
-      head_line[c] = line_local(head[c].addr);
+      head_line[c]   = line_local(head[c].addr);
+      lookup_line[c] = head_line[c];
+    end
+    if (rcv_turn_q) begin
+      lookup_line[RcvPort] = rcv_req_addr_i;
     end
   end
 
@@ -218,7 +242,7 @@ module wf_req_ingress
       .rel_valid_i      (rel_valid_i),
       .rel_idx_i        (rel_idx_i),
       .waiter_set_i     (waiter_set),
-      .lookup_line_i    (head_line),
+      .lookup_line_i    (lookup_line),
       .match_o          (cam_match),
       .rel_line_o       (rel_line),
       .rel_set_o        (rel_set),
@@ -256,11 +280,11 @@ module wf_req_ingress
   always_comb begin
     for (int unsigned c = 0; c < NumReqClasses; c++) begin
       for (int unsigned w = 0; w < WaitDepth; w++) begin
-        wq_hit[c][w] = wq_valid[w] && line_local(wq_req[w].addr) == head_line[c];
+        wq_hit[c][w] = wq_valid[w] && line_local(wq_req[w].addr) == lookup_line[c];
       end
       head_bad[c]  = line_slice(head[c].addr) != slice_id_i || head[c].op > REQ_PUTX;
       head_held[c] = (|cam_match[c]) || (|wq_hit[c]);
-      if (!head_valid[c]) begin
+      if (!head_valid[c] || rcv_turn_q) begin
         head_ok[c] = 1'b0;
       end else if (head_bad[c]) begin
         head_ok[c] = gen_any && !block_alloc;
@@ -300,6 +324,40 @@ module wf_req_ingress
   assign admit_new = admit && !head_bad[class_sel] && !head_held[class_sel];
   assign waiter_set = admit_held ? cam_match[class_sel] : '0;
   assign wq_push = admit_held;
+
+  // RECOVERY ADMISSION
+  // A recovery line held by anyone is dropped, because its holder's own lookup recovers it or
+  // its holder's retirement wakes the request that posted it.
+  trk_mask_t rcv_slot;
+  trk_t rcv_pick;
+  req_flit_t rcv_req;
+  logic [NumRcvTrk-1:0] rcv_lowest;
+
+  assign rcv_cycle = rcv_turn_q && rcv_req_valid_i && (|rcv_free_i) && !block_alloc;
+  assign rcv_held = (|cam_match[RcvPort]) || (|wq_hit[RcvPort]);
+  assign rcv_admit = rcv_cycle && !rcv_held && op_reg_free;
+  assign rcv_drop = rcv_cycle && rcv_held;
+  assign rcv_req_ready_o = rcv_admit || rcv_drop;
+
+  always_comb begin
+    rcv_lowest = '0;
+    rcv_pick   = trk_t'(RcvTrkBase);
+    for (int k = NumRcvTrk - 1; k >= 0; k--) begin
+      if (rcv_free_i[k]) begin
+        rcv_lowest = '0;
+        rcv_lowest[k] = 1'b1;
+        rcv_pick = trk_t'(RcvTrkBase + k);
+      end
+    end
+  end
+
+  assign rcv_slot = trk_mask_t'(rcv_lowest) << RcvTrkBase;
+
+  always_comb begin
+    rcv_req      = '0;
+    rcv_req.op   = REQ_RCV;
+    rcv_req.addr = local_line(rcv_req_addr_i, slice_id_i);
+  end
 
   // HAND-OFF ON RELEASE
   logic [WaitDepth-1:0] rel_match;
@@ -424,6 +482,16 @@ module wf_req_ingress
       alloc_set_o       = hold_set;
       alloc_way_o       = hold_way;
       alloc_way_valid_o = hold_way_valid;
+    end else if (rcv_turn_q) begin
+      alloc_valid_o     = rcv_admit;
+      alloc_kind_o      = ALLOC_RCV;
+      alloc_trk_o       = rcv_pick;
+      alloc_slot        = rcv_slot;
+      alloc_spec        = rcv_cycle;
+      alloc_req_o       = rcv_req;
+      alloc_set_o       = local_set(rcv_req_addr_i);
+      alloc_way_o       = '0;
+      alloc_way_valid_o = 1'b0;
     end else begin
       alloc_valid_o     = admit_new || admit_bad;
       alloc_kind_o      = admit_bad ? ALLOC_ERROR : ALLOC_NEW;
@@ -444,22 +512,23 @@ module wf_req_ingress
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_op_valid_q <= 1'b0;
-    end else if (admit_new) begin
+    end else if (admit_new || rcv_admit) begin
       new_op_valid_q <= 1'b1;
     end else if (new_op_ready_i) begin
       new_op_valid_q <= 1'b0;
     end
   end
 
+  // A recovery allocation drives alloc_req_o, so the op is taken from there.
   always_ff @(posedge clk_i) begin
-    if (admit_new) begin
+    if (admit_new || rcv_admit) begin
       new_op_q       <= '0;
       new_op_q.kind  <= OP_REQ;
-      new_op_q.trk   <= gen_pick;
-      new_op_q.op    <= admit_req.op;
-      new_op_q.agent <= admit_req.src;
-      new_op_q.txn   <= admit_req.txn;
-      new_op_q.addr  <= line_local(admit_req.addr);
+      new_op_q.trk   <= alloc_trk_o;
+      new_op_q.op    <= alloc_req_o.op;
+      new_op_q.agent <= alloc_req_o.src;
+      new_op_q.txn   <= alloc_req_o.txn;
+      new_op_q.addr  <= line_local(alloc_req_o.addr);
     end
   end
 
@@ -503,10 +572,6 @@ module wf_req_ingress
   assign err_valid_o = err_valid_q;
   assign err_o = err_q;
 
-  logic unused_rcv;
-  assign unused_rcv = ^{rcv_free_i, rcv_req_valid_i, rcv_req_addr_i, trk_t'(RcvTrkBase)};
-  assign rcv_req_ready_o = 1'b0;
-
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [WaitDepth-1:0] rel_match_line;
@@ -530,14 +595,18 @@ module wf_req_ingress
   end
 
   `WF_ASSERT_NEVER(a_rel_match_line, rel_valid_i && rel_match != rel_match_line)
-  `WF_ASSERT(a_one_alloc, $onehot0({rel_take, hold_take, admit_new, admit_bad}))
+  `WF_ASSERT(a_one_alloc, $onehot0({rel_take, hold_take, admit_new, admit_bad, rcv_admit}))
   `WF_ASSERT(a_one_admit, $onehot0(fifo_pop))
   `WF_ASSERT_NEVER(
       a_alloc_not_free,
-      alloc_valid_o && !alloc_reuse_o && !gen_free_i[alloc_trk_o] && !(alloc_kind_o == ALLOC_HANDOFF && alloc_trk_o == trk_t'(HoffTrkBase) && hoff_free_i))
+      alloc_valid_o && !alloc_reuse_o && alloc_kind_o != ALLOC_RCV && !gen_free_i[alloc_trk_o] && !(alloc_kind_o == ALLOC_HANDOFF && alloc_trk_o == trk_t'(HoffTrkBase) && hoff_free_i))
   `WF_ASSERT_NEVER(
       a_new_uses_general,
-      alloc_valid_o && alloc_kind_o != ALLOC_HANDOFF && alloc_trk_o >= trk_t'(NumGenTrk))
+      alloc_valid_o && (alloc_kind_o == ALLOC_NEW || alloc_kind_o == ALLOC_ERROR) && alloc_trk_o >= trk_t'(NumGenTrk))
+  `WF_ASSERT_NEVER(a_rcv_uses_rcv,
+                   alloc_valid_o && alloc_kind_o == ALLOC_RCV && alloc_trk_o < trk_t'(RcvTrkBase))
+  `WF_ASSERT_NEVER(a_rcv_turn_admit, rcv_turn_q && fifo_pop != '0)
+  `WF_ASSERT_NEVER(a_rcv_ready_unseen, rcv_req_ready_o && !rcv_req_valid_i)
   `WF_ASSERT_NEVER(a_reuse_general, alloc_reuse_o && rel_idx_i >= home_idx_t'(NumGenTrk))
   `WF_ASSERT_NEVER(a_wq_order, wq_remove && (|older_same_line))
   `WF_ASSERT_NEVER(
@@ -546,7 +615,8 @@ module wf_req_ingress
   `WF_ASSERT_NEVER(a_req_before_init, req_valid_i && !init_done_i)
   `WF_ASSERT(a_new_op_stable, new_op_valid_o && !new_op_ready_i |=> new_op_valid_o && $stable
                               (new_op_o))
-  `WF_ASSERT_NEVER(a_new_op_overwrite, admit_new && new_op_valid_o && !new_op_ready_i)
+  `WF_ASSERT_NEVER(a_new_op_overwrite,
+                   (admit_new || rcv_admit) && new_op_valid_o && !new_op_ready_i)
   `WF_ASSERT_NEVER(a_fifo_overflow, (fifo_push & fifo_full & ~fifo_pop) != '0)
 `endif
 

@@ -15,7 +15,7 @@ module wf_tracker_table
     // pools
     output trk_mask_t                                  gen_free_o,
     output logic                                       hoff_free_o,
-    output logic          [       NumRcvTrk-1:0]             rcv_free_o,
+    output logic          [ NumRcvTrk-1:0]             rcv_free_o,
     // allocation from ingress
     input  logic                                       alloc_valid_i,
     input  alloc_kind_e                                alloc_kind_i,
@@ -141,6 +141,7 @@ module wf_tracker_table
 
   localparam trk_mask_t GenMask = trk_mask_t'((64'd1 << NumGenTrk) - 64'd1);
   localparam trk_mask_t BinvMask = trk_mask_t'(((64'd1 << NumBinvTrk) - 64'd1) << BinvTrkBase);
+  localparam trk_mask_t RcvMask = trk_mask_t'(((64'd1 << NumRcvTrk) - 64'd1) << RcvTrkBase);
 
   // ENTRY SIGNALS
   trk_mask_t free;
@@ -164,6 +165,7 @@ module wf_tracker_table
   trk_mask_t svc_poison;
   trk_mask_t svc_err;
   trk_mask_t qry_req;
+  trk_mask_t qry_wait;
   trk_mask_t trk_rel_req;
   trk_mask_t trk_rel_fast;
   trk_mask_t trk_set_rel;
@@ -205,6 +207,7 @@ module wf_tracker_table
   logic rsp_take_cw;
   logic tick;
   logic timeout_en;
+  logic failed_any;
 
   assign alloc_hit = alloc_valid_i ? alloc_slot : '0;
   assign issue_hit = trk_decode(issue_valid_i, issue_trk_i);
@@ -214,6 +217,7 @@ module wf_tracker_table
       alloc_req_i.addr
   ) == res_i.binv_addr;
   assign binv_race = |race_match;
+  assign failed_any = |failed_mask_i;
 
   // LATE VICTIM RACE
   // An allocation that takes the victim line committed in the same cycle is caught one cycle
@@ -279,6 +283,8 @@ module wf_tracker_table
         .svc_load_i     (svc_load[t]),
         .qry_load_i     (qry_load[t]),
         .qry_done_i     (qry_done[t]),
+        .qry_owned_i    (qry_owner_valid_i),
+        .failed_any_i   (failed_any),
         .holder_waiter_i(holder_waiter_i[t]),
         .rel_load_i     (rel_load[t]),
         .rel_present_i  (rel_present[t]),
@@ -307,6 +313,7 @@ module wf_tracker_table
         .svc_poison_o   (svc_poison[t]),
         .svc_err_o      (svc_err[t]),
         .qry_req_o      (qry_req[t]),
+        .qry_wait_o     (qry_wait[t]),
         .rel_req_o      (trk_rel_req[t]),
         .rel_fast_o     (trk_rel_fast[t]),
         .set_rel_o      (trk_set_rel[t]),
@@ -384,12 +391,21 @@ module wf_tracker_table
 
   // ALLOCATED TRACKER
   // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
-  // tracker itself on reuse. The same pick is made here as a one-hot mask, so the allocation
-  // reaches the entries without an encode and decode of alloc_trk_i.
+  // tracker itself on reuse, and a recovery takes the lowest free recovery tracker. The same
+  // pick is made here as a one-hot mask, so the allocation reaches the entries without an
+  // encode and decode of alloc_trk_i.
+  trk_mask_t rcv_avail;
+  trk_mask_t rcv_lowest;
+
   assign gen_lowest = gen_free_o & ~(trk_prefix(gen_free_o) << 1);
+  assign rcv_avail  = free & RcvMask;
+  assign rcv_lowest = rcv_avail & ~(trk_prefix(rcv_avail) << 1);
+  assign rcv_free_o = rcv_avail[RcvTrkBase+:NumRcvTrk];
 
   always_comb begin
-    if (alloc_reuse_i) begin
+    if (alloc_kind_i == ALLOC_RCV) begin
+      alloc_slot = rcv_lowest;
+    end else if (alloc_reuse_i) begin
       alloc_slot = trk_decode(1'b1, trk_t'(rel_idx_o));
     end else if (|gen_free_o) begin
       alloc_slot = gen_lowest;
@@ -430,10 +446,14 @@ module wf_tracker_table
   // Releases are hashed on the low set bits, so a waiting op can wake for another set and
   // simply replays again. The release flags are registered and hashed in the next cycle, when
   // the releasing entry still holds its set, because an entry freed by a release is written
-  // again one cycle later at the earliest.
+  // again one cycle later at the earliest. A recovery tracker that retires wakes every set,
+  // because the request that posted its line may wait in any of them.
   trk_mask_t trk_set_rel_q;
   logic [NumCw-1:0] cw_set_rel_q;
   logic [NumHash-1:0] set_hash;
+  logic rcv_wake;
+
+  assign rcv_wake = |(trk_set_rel_q & RcvMask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -458,7 +478,7 @@ module wf_tracker_table
       end
     end
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      set_hit[t] = set_hash[set[t][HashW-1:0]];
+      set_hit[t] = set_hash[set[t][HashW-1:0]] || rcv_wake;
     end
   end
 
@@ -836,8 +856,7 @@ module wf_tracker_table
       .agent_i          (agent),
       .txn_i            (txn),
       .addr_i           (addr),
-      .res_valid_i      (res_valid_i),
-      .res_i            (res_i),
+      .qry_wait_i       (qry_wait),
       .rpl_load_o       (rpl_load),
       .rpl_valid_o      (rpl_valid_o),
       .rpl_op_o         (rpl_op_o),
@@ -854,8 +873,6 @@ module wf_tracker_table
       .qry_owner_dirty_i(qry_owner_dirty_i)
   );
 
-  assign rcv_free_o = '0;
-
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free) != '0)
   `WF_ASSERT_NEVER(a_alloc_slot, alloc_valid_i && alloc_slot != trk_decode(1'b1, alloc_trk_i))
@@ -868,8 +885,18 @@ module wf_tracker_table
   `WF_ASSERT_NEVER(
       a_alloc_reuse_rel,
       alloc_valid_i && alloc_reuse_i && !(rel_valid_o && home_idx_t'(alloc_trk_i) == rel_idx_o))
-  `WF_ASSERT_NEVER(a_hoff_general_only,
-                   alloc_valid_i && alloc_kind_i != ALLOC_HANDOFF && !GenMask[alloc_trk_i])
+  `WF_ASSERT_NEVER(
+      a_hoff_general_only,
+      alloc_valid_i && (alloc_kind_i == ALLOC_NEW || alloc_kind_i == ALLOC_ERROR) && !GenMask[alloc_trk_i])
+  `WF_ASSERT_NEVER(a_rcv_alloc_only,
+                   alloc_valid_i && ((alloc_kind_i == ALLOC_RCV) != RcvMask[alloc_trk_i]))
+  `WF_ASSERT_NEVER(a_rcv_alloc_busy,
+                   alloc_valid_i && alloc_kind_i == ALLOC_RCV && !free[alloc_trk_i])
+  `WF_ASSERT_NEVER(a_rcv_no_binv, res_valid_i && res_i.binv_valid && RcvMask[res_i.binv_trk])
+  `WF_ASSERT_NEVER(a_rcv_no_rsp, (rsp_load & RcvMask) != '0)
+  `WF_ASSERT_NEVER(a_rcv_no_dout, (dout_load & RcvMask) != '0)
+  `WF_ASSERT_NEVER(a_rcv_no_read,
+                   (ar_fire_vec & RcvMask) != '0 || (direct_want && RcvMask[res_i.trk]))
   `WF_ASSERT(a_rsv_stable, wb_rsv_valid_o && !wb_rsv_ready_i |=> wb_rsv_valid_o && $stable
                            (wb_rsv_trk_o) && $stable(wb_rsv_addr_o))
   `WF_ASSERT(a_ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_trk_o) && $stable
@@ -878,10 +905,10 @@ module wf_tracker_table
   `WF_ASSERT_NEVER(a_issue_before_init, issue_valid_i && !init_done_i)
   `WF_ASSERT_KNOWN(a_gen_free_known, gen_free_o)
 
-  // Inputs that the table does not use: the CAM keeps way and way-valid, the memory path
-  // handles clean writebacks, and the snoop unit applies the failed-agent mask.
+  // Inputs that the table does not use: the CAM keeps way and way-valid, and the memory path
+  // handles clean writebacks.
   logic unused;
-  assign unused = ^{alloc_way_i, alloc_way_valid_i, wb_clean_i, failed_mask_i, wake_valid,
-                    wake_idx, cancel_arb_valid};
+  assign unused = ^{alloc_way_i, alloc_way_valid_i, wb_clean_i, wake_valid, wake_idx,
+                    cancel_arb_valid};
 
 endmodule

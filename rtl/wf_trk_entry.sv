@@ -58,6 +58,8 @@ module wf_trk_entry
     input  logic        svc_load_i,
     input  logic        qry_load_i,
     input  logic        qry_done_i,
+    input  logic        qry_owned_i,      // an agent answered E, O or M
+    input  logic        failed_any_i,
     // release
     input  logic        holder_waiter_i,
     input  logic        rel_load_i,
@@ -90,6 +92,7 @@ module wf_trk_entry
     output logic        svc_poison_o,
     output logic        svc_err_o,
     output logic        qry_req_o,
+    output logic        qry_wait_o,
     output logic        rel_req_o,
     output logic        rel_fast_o,
     output logic        set_rel_o,
@@ -101,6 +104,7 @@ module wf_trk_entry
     output set_t        set_o
 );
 
+  localparam bit IsRcv = Idx >= RcvTrkBase;
   localparam int unsigned AgeW = 3;
   localparam logic [AgeW-1:0] AgeExpire = AgeW'(5);
 
@@ -116,7 +120,8 @@ module wf_trk_entry
     PH_ACTIVE       = 4'd8,
     PH_WAIT_ACK     = 4'd9,
     PH_ERROR        = 4'd10,  // misrouted or reserved request
-    PH_RELEASE      = 4'd11   // line released next, with or without hand-off
+    PH_RELEASE      = 4'd11,  // line released next, with or without hand-off
+    PH_RCV_POISON   = 4'd12   // recovery found no owner while an agent is failed
   } trk_phase_e;
 
   // STATE
@@ -132,6 +137,7 @@ module wf_trk_entry
   logic [AgeW-1:0] age_q, age_d;
 
   logic binv_q, binv_d;  // back-invalidation tracker
+  logic bpoison_q, bpoison_d;  // victim owner failed, the line is written poisoned
   logic owner_q, owner_d;  // victim had an owner, needs a writeback entry
   logic race_q, race_d;  // victim line also held by a tracker sent back
   logic rd_need_q, rd_need_d;
@@ -173,6 +179,7 @@ module wf_trk_entry
   logic wbgo_wait;
   logic binv_data_wait;
   logic binv_poison_want;
+  logic rcv_poison_want;
   logic snp_to_seen;
 
   assign res_hit = res_valid_i && res_i.trk == trk_t'(Idx) &&
@@ -195,14 +202,18 @@ module wf_trk_entry
   // PROGRESS REQUESTS
   logic active_req;
   logic active_binv;
+  logic binv_rsv;
 
   assign active_req = phase_q == PH_ACTIVE && !binv_q;
   assign active_binv = phase_q == PH_ACTIVE && binv_q;
+  assign binv_rsv = owner_q || bpoison_q;
   assign wbgo_wait = active_req && cpl_q == CPL_WB_GO && sent_q;
   assign binv_data_wait = active_binv && dirty_q && snp_done_i;
   // The timeout pulse comes with the rise of snp_done_i, so it is taken in that same cycle too.
   assign snp_to_seen = snp_to_q || snp_timeout_i;
-  assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen && snp_to_seen;
+  assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen &&
+      (snp_to_seen || bpoison_q);
+  assign rcv_poison_want = phase_q == PH_RCV_POISON && rsv_q;
 
   always_comb begin
     dout_req_o = 1'b0;
@@ -239,12 +250,15 @@ module wf_trk_entry
         default: ;
       endcase
     end else if (active_binv) begin
-      rsv_req_o = owner_q && !rsv_q && !rsv_sel_q;
+      rsv_req_o = binv_rsv && !rsv_q && !rsv_sel_q;
+    end else if (phase_q == PH_RCV_POISON) begin
+      rsv_req_o = !rsv_q && !rsv_sel_q;
     end
   end
 
   assign rsp_cw_o = rsp_op_o == RSPO_COMP || rsp_op_o == RSPO_COMP_UPG;
-  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !snp_to_seen;
+  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !snp_to_seen &&
+      !bpoison_q;
   assign dout_error_o = phase_q == PH_ERROR;
   assign dout_poison_o = phase_q == PH_ERROR || poison_q;
   assign grant_o = (phase_q == PH_ERROR) ? GRANT_I : grant_q;
@@ -256,8 +270,10 @@ module wf_trk_entry
   assign running = phase_q == PH_WAIT_ACK || (wbgo_wait && !wbd_q) || (binv_data_wait && !wbd_q);
   assign expired = age_q == AgeExpire;
   assign svc_err_o = running && expired;
-  assign svc_poison_o = (running && expired && phase_q == PH_ACTIVE) || binv_poison_want;
-  assign svc_req_o = (running && expired && !wbd_seen && !ack_seen) || binv_poison_want;
+  assign svc_poison_o = (running && expired && phase_q == PH_ACTIVE) || binv_poison_want ||
+      rcv_poison_want;
+  assign svc_req_o = (running && expired && !wbd_seen && !ack_seen) || binv_poison_want ||
+      rcv_poison_want;
 
   always_comb begin
     age_d = age_q;
@@ -284,6 +300,7 @@ module wf_trk_entry
   assign rebuild_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && rebuild_q;
   assign rd_req_o = rd_need_q;
   assign qry_req_o = phase_q == PH_WAIT_RECOVER && !qry_q;
+  assign qry_wait_o = phase_q == PH_WAIT_RECOVER && qry_q;
 
   assign op_o = op_q;
   assign agent_o = agent_q;
@@ -303,6 +320,7 @@ module wf_trk_entry
     grant_d      = grant_q;
     victim_d     = victim_q;
     binv_d       = binv_q;
+    bpoison_d    = bpoison_q;
     owner_d      = owner_q;
     race_d       = race_q;
     rd_need_d    = rd_need_q && !ar_fire_i;
@@ -370,6 +388,7 @@ module wf_trk_entry
               phase_d   = PH_WAIT_RECOVER;
               rebuild_d = 1'b0;
               qry_d     = 1'b0;
+              snp_to_d  = 1'b0;
             end
           endcase
         end
@@ -401,22 +420,33 @@ module wf_trk_entry
         end
       end
 
+      // With no owner among the answers while an agent is failed, or one that timed out now,
+      // the line is written poisoned first. The write is in the writeback buffer before the
+      // rebuild replay can issue a read, and the memory path holds that read behind it.
       PH_WAIT_RECOVER: begin
         if (qry_done_i) begin
-          phase_d   = PH_RPL_READY;
+          phase_d = (!qry_owned_i && (failed_any_i || snp_to_seen)) ? PH_RCV_POISON : PH_RPL_READY;
           rebuild_d = 1'b1;
-          qry_d     = 1'b0;
+          qry_d = 1'b0;
+        end
+      end
+
+      PH_RCV_POISON: begin
+        if (svc_load_i) begin
+          phase_d   = PH_RPL_READY;
+          rsv_d     = 1'b0;
+          rsv_sel_d = 1'b0;
         end
       end
 
       PH_ACTIVE: begin
         if (binv_q) begin
-          if (snp_done_i && (!owner_q || rsv_q)) begin
+          if (snp_done_i && (!binv_rsv || rsv_q)) begin
             if (dirty_seen) begin
               if (wbd_seen || svc_load_i) begin
                 phase_d = PH_RELEASE;
               end
-            end else if (!owner_q || cancel_load_i || svc_load_i) begin
+            end else if (!binv_rsv || cancel_load_i || svc_load_i) begin
               phase_d = PH_RELEASE;
             end
           end
@@ -494,43 +524,46 @@ module wf_trk_entry
 
     // NEW BACK-INVALIDATION
     if (binv_hit) begin
-      phase_d = PH_ACTIVE;
-      binv_d  = 1'b1;
-      addr_d  = res_i.binv_addr;
-      set_d   = res_i.set;
-      owner_d = res_i.binv_owner_valid;
-      race_d  = binv_race_i;
-      op_d    = REQ_GETX;
-      agent_d = res_i.binv_owner;
-      txn_d   = '0;
-      cpl_d   = CPL_NONE;
-      grant_d = GRANT_I;
+      phase_d   = PH_ACTIVE;
+      binv_d    = 1'b1;
+      bpoison_d = res_i.binv_poison;
+      addr_d    = res_i.binv_addr;
+      set_d     = res_i.set;
+      owner_d   = res_i.binv_owner_valid;
+      race_d    = binv_race_i;
+      op_d      = REQ_GETX;
+      agent_d   = res_i.binv_owner;
+      txn_d     = '0;
+      cpl_d     = CPL_NONE;
+      grant_d   = GRANT_I;
     end
 
     // NEW REQUEST OR HAND-OFF
     if (alloc_hit_i) begin
-      op_d     = alloc_req_i.op;
-      agent_d  = alloc_req_i.src;
-      txn_d    = alloc_req_i.txn;
-      addr_d   = line_local(alloc_req_i.addr);
-      set_d    = alloc_set_i;
-      binv_d   = 1'b0;
-      owner_d  = 1'b0;
-      race_d   = 1'b0;
-      cpl_d    = CPL_NONE;
-      grant_d  = GRANT_I;
-      parked_d = 1'b0;
+      op_d      = alloc_req_i.op;
+      agent_d   = alloc_req_i.src;
+      txn_d     = alloc_req_i.txn;
+      addr_d    = line_local(alloc_req_i.addr);
+      set_d     = alloc_set_i;
+      binv_d    = 1'b0;
+      bpoison_d = 1'b0;
+      owner_d   = 1'b0;
+      race_d    = 1'b0;
+      cpl_d     = CPL_NONE;
+      grant_d   = GRANT_I;
+      parked_d  = 1'b0;
       unique case (alloc_kind_i)
-        ALLOC_NEW:     phase_d = PH_ENTRANCE;
-        ALLOC_HANDOFF: phase_d = PH_RPL_READY;
-        default:       phase_d = PH_ERROR;
+        ALLOC_NEW, ALLOC_RCV: phase_d = PH_ENTRANCE;
+        ALLOC_HANDOFF:        phase_d = PH_RPL_READY;
+        default:              phase_d = PH_ERROR;
       endcase
     end
 
-    // Every new transaction starts with clean progress flags.
+    // Every new transaction starts with clean progress flags. A read whose owner has failed
+    // is served from memory and goes out poisoned.
     if (binv_hit || alloc_hit_i || (res_hit && res_i.outcome == RES_DONE)) begin
       rd_data_d = 1'b0;
-      poison_d  = 1'b0;
+      poison_d  = res_hit && res_i.poison;
       fwded_d   = 1'b0;
       nodata_d  = 1'b0;
       snp_to_d  = 1'b0;
@@ -562,6 +595,7 @@ module wf_trk_entry
       victim_q     <= '0;
       age_q        <= '0;
       binv_q       <= 1'b0;
+      bpoison_q    <= 1'b0;
       owner_q      <= 1'b0;
       race_q       <= 1'b0;
       rd_need_q    <= 1'b0;
@@ -592,6 +626,7 @@ module wf_trk_entry
       victim_q     <= victim_d;
       age_q        <= age_d;
       binv_q       <= binv_d;
+      bpoison_q    <= bpoison_d;
       owner_q      <= owner_d;
       race_q       <= race_d;
       rd_need_q    <= rd_need_d;
@@ -645,5 +680,19 @@ module wf_trk_entry
                    late_race_i && phase_q != PH_ENTRANCE && phase_q != PH_RPL_READY)
   `WF_ASSERT_NEVER(a_late_race_selected, late_race_i && (rpl_sel_q || rpl_load_i))
   `WF_ASSERT_NEVER(a_late_binv_phase, late_binv_i && !(phase_q == PH_ACTIVE && binv_q))
+
+  // recovery trackers
+  `WF_ASSERT_NEVER(a_rcv_alloc_kind, alloc_hit_i && ((alloc_kind_i == ALLOC_RCV) != IsRcv))
+  `WF_ASSERT_NEVER(a_rcv_no_binv, IsRcv && binv_hit)
+  `WF_ASSERT_NEVER(a_rcv_no_cpl, IsRcv && (rsp_req_o || dout_req_o || rd_need_q))
+  `WF_ASSERT_NEVER(
+      a_rcv_result,
+      IsRcv && res_hit && res_i.outcome == RES_DONE && (res_i.cpl != CPL_NONE || res_i.mem_read))
+  `WF_ASSERT_NEVER(a_rcv_op, IsRcv && phase_q != PH_IDLE && op_q != REQ_RCV)
+  `WF_ASSERT_NEVER(
+      a_rcv_op_general,
+      !IsRcv && phase_q != PH_IDLE && phase_q != PH_ERROR && !binv_q && op_q == REQ_RCV)
+  `WF_ASSERT_NEVER(a_poison_unreserved,
+                   (rcv_poison_want || binv_poison_want) && svc_load_i && !rsv_q)
 
 endmodule

@@ -1,4 +1,4 @@
-// Replay register and recovery contexts: QUERY start, rebuilt holders and the rebuild replay.
+// Replay register and recovery contexts: QUERY start, stored answers and the rebuild replay.
 `include "wf_assert.svh"
 
 module wf_trk_replay
@@ -17,11 +17,7 @@ module wf_trk_replay
     input  agent_t      [NumTrk-1:0] agent_i,
     input  txn_t        [NumTrk-1:0] txn_i,
     input  local_addr_t [NumTrk-1:0] addr_i,
-    // Only the kind, trk and outcome fields of a result are used here.
-    // verilator lint_off UNUSEDSIGNAL
-    input  logic                     res_valid_i,
-    input  sf_result_t               res_i,
-    // verilator lint_on UNUSEDSIGNAL
+    input  trk_mask_t                qry_wait_i,         // waiting for the answers of its QUERY
     output trk_mask_t                rpl_load_o,
     output logic                     rpl_valid_o,
     output sf_op_t                   rpl_op_o,
@@ -38,7 +34,8 @@ module wf_trk_replay
     input  logic                     qry_owner_dirty_i
 );
 
-  localparam int unsigned CtxW = (NumRcvTrk > 1) ? $clog2(NumRcvTrk) : 1;
+  localparam int unsigned NumCtx = NumRcvTrk;  // as many as the snoop unit has
+  localparam int unsigned CtxW = (NumCtx > 1) ? $clog2(NumCtx) : 1;
 
   function automatic trk_mask_t trk_decode(logic valid, trk_t idx);
     trk_mask_t onehot;
@@ -47,21 +44,14 @@ module wf_trk_replay
     return onehot;
   endfunction
 
-  // RECOVERY CONTEXTS
-  // Each context runs one QUERY broadcast and holds the rebuilt holders until the rebuild
-  // replay commits.
-  logic [NumRcvTrk-1:0] ctx_busy_q;
-  logic [NumRcvTrk-1:0] ctx_done_q;
-  trk_t [NumRcvTrk-1:0] ctx_trk_q;
-  agent_mask_t [NumRcvTrk-1:0] ctx_holders_q;
-  logic [NumRcvTrk-1:0] ctx_owner_valid_q;
-  agent_t [NumRcvTrk-1:0] ctx_owner_q;
-  logic [NumRcvTrk-1:0] ctx_owner_dirty_q;
+  // QUERY CONTEXTS
+  // A context is held from the QUERY start until every answer is in, so a tracker that waits
+  // for a way after its rebuild holds none.
+  logic [NumCtx-1:0] ctx_busy_q;
+  trk_t [NumCtx-1:0] ctx_trk_q;
+  logic [NumCtx-1:0] ctx_done;
   logic ctx_any_free;
   logic [CtxW-1:0] ctx_free_idx;
-  logic [NumRcvTrk-1:0] ctx_ready;
-  logic ctx_any_ready;
-  logic [CtxW-1:0] ctx_ready_idx;
   logic qry_arb_valid;
   trk_mask_t qry_gnt;
   trk_t qry_idx;
@@ -71,19 +61,13 @@ module wf_trk_replay
   local_addr_t qry_addr_q;
 
   always_comb begin
-    ctx_any_free  = 1'b0;
-    ctx_free_idx  = '0;
-    ctx_any_ready = 1'b0;
-    ctx_ready_idx = '0;
-    for (int i = NumRcvTrk - 1; i >= 0; i--) begin
-      ctx_ready[i] = ctx_busy_q[i] && ctx_done_q[i] && rebuild_req_i[ctx_trk_q[i]];
+    ctx_any_free = 1'b0;
+    ctx_free_idx = '0;
+    for (int i = NumCtx - 1; i >= 0; i--) begin
+      ctx_done[i] = qry_done_valid_i && ctx_busy_q[i] && ctx_trk_q[i] == qry_done_trk_i;
       if (!ctx_busy_q[i]) begin
         ctx_any_free = 1'b1;
         ctx_free_idx = CtxW'(i);
-      end
-      if (ctx_ready[i]) begin
-        ctx_any_ready = 1'b1;
-        ctx_ready_idx = CtxW'(i);
       end
     end
   end
@@ -105,38 +89,19 @@ module wf_trk_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctx_busy_q        <= '0;
-      ctx_done_q        <= '0;
-      ctx_trk_q         <= '0;
-      ctx_holders_q     <= '0;
-      ctx_owner_valid_q <= '0;
-      ctx_owner_q       <= '0;
-      ctx_owner_dirty_q <= '0;
-      qry_valid_q       <= 1'b0;
-      qry_trk_q         <= '0;
-      qry_addr_q        <= '0;
+      ctx_busy_q  <= '0;
+      ctx_trk_q   <= '0;
+      qry_valid_q <= 1'b0;
+      qry_trk_q   <= '0;
+      qry_addr_q  <= '0;
     end else begin
       qry_valid_q <= qry_take;
+      ctx_busy_q  <= ctx_busy_q & ~ctx_done;
       if (qry_take) begin
         qry_trk_q                <= qry_idx;
         qry_addr_q               <= addr_i[qry_idx];
         ctx_busy_q[ctx_free_idx] <= 1'b1;
-        ctx_done_q[ctx_free_idx] <= 1'b0;
         ctx_trk_q[ctx_free_idx]  <= qry_idx;
-      end
-      for (int unsigned i = 0; i < NumRcvTrk; i++) begin
-        if (qry_done_valid_i && ctx_busy_q[i] && !ctx_done_q[i] && ctx_trk_q[i] == qry_done_trk_i) begin
-          ctx_done_q[i]        <= 1'b1;
-          ctx_holders_q[i]     <= qry_holders_i;
-          ctx_owner_valid_q[i] <= qry_owner_valid_i;
-          ctx_owner_q[i]       <= qry_owner_i;
-          ctx_owner_dirty_q[i] <= qry_owner_dirty_i;
-        end
-        if (res_valid_i && res_i.kind == OP_REBUILD && ctx_busy_q[i] && ctx_done_q[i] &&
-            res_i.trk == ctx_trk_q[i] &&
-            (res_i.outcome == RES_DONE || res_i.outcome == RES_NEED_RECOVER)) begin
-          ctx_busy_q[i] <= 1'b0;
-        end
       end
     end
   end
@@ -145,13 +110,46 @@ module wf_trk_replay
   assign qry_start_trk_o   = qry_trk_q;
   assign qry_start_addr_o  = qry_addr_q;
 
+  // REBUILT HOLDERS AND OWNER
+  // The holder set of every tracker sits in a register file, written when its QUERY completes
+  // and read when its rebuild replay is loaded. Its output holds until the next read, which
+  // only comes with the next load of the replay register.
+  logic rbld_take;
+  trk_t rbld_idx;
+  agent_mask_t holders_rdata;
+  logic [NumTrk-1:0] owner_valid_q;
+  agent_t [NumTrk-1:0] owner_q;
+  logic [NumTrk-1:0] owner_dirty_q;
+
+  wf_ram_1r1w #(
+      .Depth(NumTrk),
+      .Width(NumAgents)
+  ) u_holders (
+      .clk_i  (clk_i),
+      .we_i   (qry_done_valid_i),
+      .waddr_i(qry_done_trk_i),
+      .wdata_i(qry_holders_i),
+      .re_i   (rbld_take),
+      .raddr_i(rbld_idx),
+      .rdata_o(holders_rdata)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (qry_done_valid_i) begin
+      owner_valid_q[qry_done_trk_i] <= qry_owner_valid_i;
+      owner_q[qry_done_trk_i]       <= qry_owner_i;
+      owner_dirty_q[qry_done_trk_i] <= qry_owner_dirty_i;
+    end
+  end
+
   // REPLAY
   // Rebuild replays go first, then round robin over the trackers ready to replay.
+  logic rbld_arb_valid;
+  trk_mask_t rbld_gnt;
   logic rpl_arb_valid;
   trk_mask_t rpl_gnt;
   trk_t rpl_idx;
   logic rpl_take;
-  logic rpl_take_rebuild;
   trk_t rpl_pick;
   logic rpl_valid_q;
   sf_op_t rpl_q;
@@ -159,19 +157,31 @@ module wf_trk_replay
 
   wf_rr_arb #(
       .N(NumTrk)
+  ) u_rbld_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rebuild_req_i),
+      .advance_i(rbld_take),
+      .valid_o  (rbld_arb_valid),
+      .gnt_o    (rbld_gnt),
+      .idx_o    (rbld_idx)
+  );
+
+  wf_rr_arb #(
+      .N(NumTrk)
   ) u_rpl_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (rpl_req_i),
-      .advance_i(rpl_take && !ctx_any_ready),
+      .advance_i(rpl_take && !rbld_arb_valid),
       .valid_o  (rpl_arb_valid),
       .gnt_o    (rpl_gnt),
       .idx_o    (rpl_idx)
   );
 
-  assign rpl_take = (ctx_any_ready || rpl_arb_valid) && (!rpl_valid_q || rpl_ready_i);
-  assign rpl_take_rebuild = rpl_take && ctx_any_ready;
-  assign rpl_pick = ctx_any_ready ? ctx_trk_q[ctx_ready_idx] : rpl_idx;
+  assign rpl_take   = (rbld_arb_valid || rpl_arb_valid) && (!rpl_valid_q || rpl_ready_i);
+  assign rbld_take  = rpl_take && rbld_arb_valid;
+  assign rpl_pick   = rbld_arb_valid ? rbld_idx : rpl_idx;
   assign rpl_load_o = trk_decode(rpl_take, rpl_pick);
 
   always_comb begin
@@ -182,12 +192,11 @@ module wf_trk_replay
     rpl_d.agent = agent_i[rpl_pick];
     rpl_d.txn   = txn_i[rpl_pick];
     rpl_d.addr  = addr_i[rpl_pick];
-    if (rpl_take_rebuild) begin
+    if (rbld_take) begin
       rpl_d.kind                = OP_REBUILD;
-      rpl_d.rebuild_holders     = ctx_holders_q[ctx_ready_idx];
-      rpl_d.rebuild_owner_valid = ctx_owner_valid_q[ctx_ready_idx];
-      rpl_d.rebuild_owner       = ctx_owner_q[ctx_ready_idx];
-      rpl_d.rebuild_owner_dirty = ctx_owner_dirty_q[ctx_ready_idx];
+      rpl_d.rebuild_owner_valid = owner_valid_q[rbld_idx];
+      rpl_d.rebuild_owner       = owner_q[rbld_idx];
+      rpl_d.rebuild_owner_dirty = owner_dirty_q[rbld_idx];
     end
   end
 
@@ -207,15 +216,28 @@ module wf_trk_replay
     end
   end
 
+  always_comb begin
+    rpl_op_o = rpl_q;
+    if (rpl_q.kind == OP_REBUILD) begin
+      rpl_op_o.rebuild_holders = holders_rdata;
+    end
+  end
+
   assign rpl_valid_o = rpl_valid_q;
-  assign rpl_op_o = rpl_q;
 
   // ASSERTIONS
   `WF_ASSERT(a_rpl_stable, rpl_valid_o && !rpl_ready_i |=> rpl_valid_o && $stable(rpl_op_o))
-  `WF_ASSERT_NEVER(a_qry_no_ctx, qry_done_valid_i && !(|(ctx_busy_q & ~ctx_done_q)))
+  `WF_ASSERT_NEVER(a_qry_no_ctx, qry_done_valid_i && !(|ctx_done))
   `WF_ASSERT_NEVER(a_ctx_free_idle, qry_take && ctx_busy_q[ctx_free_idx])
+  `WF_ASSERT_NEVER(a_rbld_read_write, rbld_take && qry_done_valid_i && rbld_idx == qry_done_trk_i)
+  `WF_ASSERT_NEVER(a_rbld_not_waiting, rbld_take && qry_wait_i[rbld_idx])
+
+  // Only a tracker waiting for its QUERY answers holds a context.
+  for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
+    `WF_ASSERT_NEVER(a_ctx_holder, ctx_busy_q[c] && !qry_wait_i[ctx_trk_q[c]])
+  end
 
   logic unused;
-  assign unused = ^rpl_gnt;
+  assign unused = ^{rpl_gnt, rbld_gnt};
 
 endmodule
