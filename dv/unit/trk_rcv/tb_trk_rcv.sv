@@ -434,21 +434,21 @@ module tb_trk_rcv;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_done <= '0;
+      rd_done   <= '0;
       rd_poison <= '0;
       dout_done <= '0;
-      comp_ack <= '0;
+      comp_ack  <= '0;
     end else begin
-      rd_done <= '0;
+      rd_done   <= '0;
       rd_poison <= '0;
       dout_done <= '0;
-      comp_ack <= '0;
+      comp_ack  <= '0;
       if (ar_valid && ar_ready) begin
         ar_seen.push_back('{cycle, ar_trk, ar_addr});
         reads.push_back('{cycle + ReadDelay, ar_trk, ar_addr});
       end
       if (reads.size() > 0 && reads[0].when <= cycle) begin
-        rd_done[reads[0].trk] <= 1'b1;
+        rd_done[reads[0].trk]   <= 1'b1;
         rd_poison[reads[0].trk] <= mem_poisoned.exists(reads[0].addr);
         void'(reads.pop_front());
       end
@@ -467,7 +467,7 @@ module tb_trk_rcv;
       end
       if (wb_rsv_valid) begin
         rsv_seen.push_back('{cycle, wb_rsv_trk, wb_rsv_addr});
-        rsv_line[wb_rsv_trk] = wb_rsv_addr;
+        rsv_line[wb_rsv_trk]  = wb_rsv_addr;
         wb_until[wb_rsv_addr] = cycle + 1000000;
       end
       if (wb_cancel_valid) wb_until.delete(rsv_line[wb_cancel_trk]);
@@ -510,7 +510,7 @@ module tb_trk_rcv;
         rcv_taken++;
       end
       rcv_req_valid <= rcv_queue.size() > 0;
-      rcv_req_addr <= rcv_queue.size() > 0 ? rcv_queue[0] : '0;
+      rcv_req_addr  <= rcv_queue.size() > 0 ? rcv_queue[0] : '0;
       if (alloc_valid) allocs.push_back('{cycle, alloc_kind, alloc_trk, alloc_req});
       req_valid <= req_queue.size() > 0;
       if (req_queue.size() > 0) req <= req_queue.pop_front();
@@ -525,9 +525,9 @@ module tb_trk_rcv;
 
   task automatic send(req_op_e op, int agent, local_addr_t addr);
     req_flit_t flit;
-    flit.op = op;
-    flit.src = agent_t'(agent);
-    flit.txn = txn_t'(agent);
+    flit.op   = op;
+    flit.src  = agent_t'(agent);
+    flit.txn  = txn_t'(agent);
     flit.addr = local_line(addr, slice_id);
     req_queue.push_back(flit);
   endtask
@@ -592,14 +592,17 @@ module tb_trk_rcv;
       al = allocs[allocs_before];
       check(al.kind == ALLOC_RCV, "allocation kind is ALLOC_RCV");
       check(al.trk == trk_t'(RcvTrkBase), $sformatf("lowest recovery tracker taken (%0d)", al.trk));
-      check(al.req.op == REQ_RCV && al.req.src == '0 && al.req.txn == '0 &&
-            al.req.addr == local_line(a, slice_id), "allocated request is REQ_RCV of the line");
+      check(
+          al.req.op == REQ_RCV && al.req.src == '0 && al.req.txn == '0 && al.req.addr == local_line(
+          a, slice_id), "allocated request is REQ_RCV of the line");
     end
     i = first_op(OP_REQ, a);
     check(i >= 0, "lookup issued");
     if (i >= 0) begin
-      check(ops_seen[i].op.op == REQ_RCV && RcvMask[ops_seen[i].op.trk] &&
-            ops_seen[i].op.agent == '0 && ops_seen[i].op.txn == '0, "lookup is REQ_RCV");
+      check(
+          ops_seen[i].op.op == REQ_RCV && RcvMask[ops_seen[i].op.trk] &&
+            ops_seen[i].op.agent == '0 && ops_seen[i].op.txn == '0,
+          "lookup is REQ_RCV");
     end
     check(count_ops(OP_REQ, a) == 1 && count_ops(OP_REBUILD, a) == 0, "one lookup, no rebuild");
     check(qry_seen.size() == 0, "no QUERY");
@@ -629,9 +632,11 @@ module tb_trk_rcv;
     if (rebuild >= 0) begin
       check(ops_seen[rebuild].op.rebuild_holders == (agent_bit(2) | agent_bit(3)),
             "rebuild holders from the answers");
-      check(ops_seen[rebuild].op.rebuild_owner_valid == owner &&
+      check(
+          ops_seen[rebuild].op.rebuild_owner_valid == owner &&
             (!owner || (ops_seen[rebuild].op.rebuild_owner == agent_t'(3) &&
-                        ops_seen[rebuild].op.rebuild_owner_dirty)), "rebuild owner from the answers");
+                        ops_seen[rebuild].op.rebuild_owner_dirty)),
+          "rebuild owner from the answers");
       check(ops_seen[rebuild].op.op == REQ_RCV, "rebuild keeps REQ_RCV");
     end
     poison = find_poison(a);
@@ -662,7 +667,7 @@ module tb_trk_rcv;
     while (count_ops(OP_REQ, c) == 0) @(posedge clk);
     repeat (PipeDepth + 4) @(posedge clk);
     allocs_before = allocs.size();
-    taken_before = rcv_taken;
+    taken_before  = rcv_taken;
     rcv_queue.push_back(c);
     repeat (20) @(posedge clk);
     check(rcv_taken == taken_before + 1, "held line consumed");
@@ -690,8 +695,11 @@ module tb_trk_rcv;
     qry_before = qry_seen.size();
     for (int i = 0; i <= NumRcvTrk; i++) begin
       lines[i] = la(11, 110 + i);
-      plans[lines[i]] = '{plan_wait(RES_NEED_RECOVER), plan_wait(RES_WAIT_SET),
-                          plan_done(CPL_DAT, 1)};
+      plans[lines[i]] = '{
+          plan_wait(RES_NEED_RECOVER),
+          plan_wait(RES_WAIT_SET),
+          plan_done(CPL_DAT, 1)
+      };
       answers[lines[i]] = '{agent_bit(i + 1) | agent_bit(i + 4), 1'b1, agent_t'(i + 1), 1'b0};
       send(REQ_GETS, i + 1, lines[i]);
     end
@@ -705,7 +713,8 @@ module tb_trk_rcv;
     repeat (PipeDepth + 4) @(posedge clk);
     check(qry_seen.size() == qry_before + NumRcvTrk + 1, "every QUERY started");
     for (int i = 0; i <= NumRcvTrk; i++) begin
-      check(count_ops(OP_REBUILD, lines[i]) == 1, $sformatf("request %0d waits after its rebuild", i));
+      check(count_ops(OP_REBUILD, lines[i]) == 1, $sformatf("request %0d waits after its rebuild", i
+            ));
     end
     rcv_queue.push_back(f);
     drain();
@@ -715,9 +724,9 @@ module tb_trk_rcv;
       check(count_ops(OP_REBUILD, lines[i]) == 2, $sformatf("request %0d replayed its rebuild", i));
       foreach (ops_seen[j]) begin
         if (ops_seen[j].op.kind == OP_REBUILD && ops_seen[j].op.addr == lines[i]) begin
-          check(ops_seen[j].op.rebuild_holders == (agent_bit(i + 1) | agent_bit(i + 4)) &&
-                ops_seen[j].op.rebuild_owner_valid && ops_seen[j].op.rebuild_owner ==
-                agent_t'(i + 1) && !ops_seen[j].op.rebuild_owner_dirty,
+          check(ops_seen[j].op.rebuild_holders == (agent_bit(i + 1) | agent_bit(i + 4
+                )) && ops_seen[j].op.rebuild_owner_valid && ops_seen[j].op.rebuild_owner ==
+                    agent_t'(i + 1) && !ops_seen[j].op.rebuild_owner_dirty,
                 $sformatf("request %0d rebuild %0d carries its own answers", i, k));
           k++;
         end
@@ -743,11 +752,14 @@ module tb_trk_rcv;
     send(REQ_GETS, 2, g);
     drain();
     idx = -1;
-    foreach (dout_seen[i]) if (dout_seen[i].when >= since && dout_seen[i].job.dest == agent_t'(2)) idx = i;
+    foreach (dout_seen[i])
+      if (dout_seen[i].when >= since && dout_seen[i].job.dest == agent_t'(2)) idx = i;
     check(idx >= 0, "DAT-out job sent");
     if (idx >= 0) begin
-      check(dout_seen[idx].job.poison && !dout_seen[idx].job.error &&
-            dout_seen[idx].job.grant == GRANT_S, "DAT poisoned with the planned grant");
+      check(
+          dout_seen[idx].job.poison && !dout_seen[idx].job.error &&
+            dout_seen[idx].job.grant == GRANT_S,
+          "DAT poisoned with the planned grant");
     end
     check(find_ar(g) >= 0, "served from memory");
   endtask
