@@ -331,7 +331,6 @@ module wf_req_ingress
   trk_mask_t rcv_slot;
   trk_t rcv_pick;
   req_flit_t rcv_req;
-  logic [NumRcvTrk-1:0] rcv_lowest;
 
   assign rcv_cycle = rcv_turn_q && rcv_req_valid_i && (|rcv_free_i) && !block_alloc;
   assign rcv_held = (|cam_match[RcvPort]) || (|wq_hit[RcvPort]);
@@ -340,18 +339,15 @@ module wf_req_ingress
   assign rcv_req_ready_o = rcv_admit || rcv_drop;
 
   always_comb begin
-    rcv_lowest = '0;
-    rcv_pick   = trk_t'(RcvTrkBase);
+    rcv_pick = trk_t'(RcvTrkBase);
     for (int k = NumRcvTrk - 1; k >= 0; k--) begin
       if (rcv_free_i[k]) begin
-        rcv_lowest = '0;
-        rcv_lowest[k] = 1'b1;
         rcv_pick = trk_t'(RcvTrkBase + k);
       end
     end
   end
 
-  assign rcv_slot = trk_mask_t'(rcv_lowest) << RcvTrkBase;
+  assign rcv_slot = trk_mask_t'(1) << rcv_pick;
 
   always_comb begin
     rcv_req      = '0;

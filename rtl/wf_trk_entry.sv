@@ -180,6 +180,7 @@ module wf_trk_entry
   logic binv_data_wait;
   logic binv_poison_want;
   logic rcv_poison_want;
+  logic owner_lost;
   logic snp_to_seen;
 
   assign res_hit = res_valid_i && res_i.trk == trk_t'(Idx) &&
@@ -214,6 +215,8 @@ module wf_trk_entry
   assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen &&
       (snp_to_seen || bpoison_q);
   assign rcv_poison_want = phase_q == PH_RCV_POISON && rsv_q;
+  // An agent that timed out on this QUERY may not be in the failed mask yet.
+  assign owner_lost = !qry_owned_i && (failed_any_i || snp_to_seen);
 
   always_comb begin
     dout_req_o = 1'b0;
@@ -420,14 +423,14 @@ module wf_trk_entry
         end
       end
 
-      // With no owner among the answers while an agent is failed, or one that timed out now,
-      // the line is written poisoned first. The write is in the writeback buffer before the
-      // rebuild replay can issue a read, and the memory path holds that read behind it.
+      // A failed agent may have held the line dirty when nobody answers as owner, so the line
+      // is written poisoned first. The write is in the writeback buffer before the rebuild
+      // replay can read, and the memory path holds that read behind it.
       PH_WAIT_RECOVER: begin
         if (qry_done_i) begin
-          phase_d = (!qry_owned_i && (failed_any_i || snp_to_seen)) ? PH_RCV_POISON : PH_RPL_READY;
+          phase_d   = owner_lost ? PH_RCV_POISON : PH_RPL_READY;
           rebuild_d = 1'b1;
-          qry_d = 1'b0;
+          qry_d     = 1'b0;
         end
       end
 
@@ -692,7 +695,6 @@ module wf_trk_entry
   `WF_ASSERT_NEVER(
       a_rcv_op_general,
       !IsRcv && phase_q != PH_IDLE && phase_q != PH_ERROR && !binv_q && op_q == REQ_RCV)
-  `WF_ASSERT_NEVER(a_poison_unreserved,
-                   (rcv_poison_want || binv_poison_want) && svc_load_i && !rsv_q)
+  `WF_ASSERT_NEVER(a_binv_poison_owner, binv_hit && res_i.binv_poison && res_i.binv_owner_valid)
 
 endmodule
