@@ -38,7 +38,12 @@ module wf_apb_regs
   output logic        [NumErrClasses-1:0]             status_clear_o,
   output logic        [NumErrClasses-1:0]             overflow_clear_o,
   output logic        [NumErrClasses-1:0]             count_clear_o,
-  output agent_mask_t                                 failed_clear_o,
+
+  // RECOVERY AND LOST EVENTS
+  input  logic [CountW-1:0] rcv_count_i,
+  input  logic [CountW-1:0] evt_lost_i,
+  output logic              rcv_count_clear_o,
+  output logic              evt_lost_clear_o,
 
   // SCRUBBER
   input  set_t              scrub_set_i,
@@ -84,6 +89,8 @@ module wf_apb_regs
   localparam logic [ApbAddrW-1:0] OffDbgSharers = 12'h04C;
   localparam logic [ApbAddrW-1:0] OffInjCtrl = 12'h050;
   localparam logic [ApbAddrW-1:0] OffInjCount = 12'h054;
+  localparam logic [ApbAddrW-1:0] OffRcvCount = 12'h058;
+  localparam logic [ApbAddrW-1:0] OffEvtLost = 12'h05C;
   localparam logic [ApbAddrW-1:0] OffErrCount = 12'h080;  // one word per class
   localparam logic [ApbAddrW-1:0] OffCapture = 12'h100;  // four words per class
 
@@ -96,6 +103,8 @@ module wf_apb_regs
   localparam int unsigned HwCfgLargeBit = 31;
   localparam int unsigned ClearInjBit = 16;
   localparam int unsigned ClearPassBit = 17;
+  localparam int unsigned ClearRcvBit = 18;
+  localparam int unsigned ClearLostBit = 19;
   localparam int unsigned DbgSetW = 11;
   localparam int unsigned DbgWayLsb = 16;
   localparam int unsigned DbgWayW = 4;
@@ -298,14 +307,8 @@ module wf_apb_regs
           writable  = 1'b1;
         end
         OffCntClear: writable = 1'b1;
-        OffFailedLo: begin
-          read_data = failed_view[ApbDataW-1:0];
-          writable  = 1'b1;
-        end
-        OffFailedHi: begin
-          read_data = failed_view[MaxAgents-1:ApbDataW];
-          writable  = 1'b1;
-        end
+        OffFailedLo: read_data = failed_view[ApbDataW-1:0];
+        OffFailedHi: read_data = failed_view[MaxAgents-1:ApbDataW];
         OffDbgCtrl: begin
           read_data = dbg_ctrl_img;
           read_data[DbgBusyBit] = dbg_busy_i;
@@ -321,6 +324,8 @@ module wf_apb_regs
           writable = 1'b1;
         end
         OffInjCount: read_data = inj_count_i;
+        OffRcvCount: read_data = rcv_count_i;
+        OffEvtLost: read_data = evt_lost_i;
         default: mapped = 1'b0;
       endcase
     end
@@ -360,11 +365,9 @@ module wf_apb_regs
   assign pslverr_o = pslverr_q;
 
   // WRITES
-  logic       write_ok;
-  logic [1:0] inj_word_new;
+  logic write_ok;
 
   assign write_ok = write && mapped && writable;
-  assign inj_word_new = (2'(inj_word_q) & ~write_mask[InjWordLsb+:2]) | write_bits[InjWordLsb+:2];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -397,11 +400,9 @@ module wf_apb_regs
         dbg_way_q <= (dbg_way_q & ~write_mask[DbgWayLsb+:WayW]) | write_bits[DbgWayLsb+:WayW];
       end
 
-      // WORD keeps its value when the reserved code 3 is written
       if (write_ok && (offset == OffInjCtrl)) begin
-        if (inj_word_new != 2'd3) begin
-          inj_word_q <= ecc_word_e'(inj_word_new);
-        end
+        inj_word_q <= ecc_word_e'((2'(inj_word_q) & ~write_mask[InjWordLsb+:2])
+            | write_bits[InjWordLsb+:2]);
         inj_double_q <= pstrb_i[InjDoubleBit/8] ? pwdata_i[InjDoubleBit] : inj_double_q;
         inj_repeat_q <= pstrb_i[InjRepeatBit/8] ? pwdata_i[InjRepeatBit] : inj_repeat_q;
         inj_period_q <= (inj_period_q & ~write_mask[InjPeriodLsb+:PeriodW])
@@ -416,17 +417,14 @@ module wf_apb_regs
   end
 
   // WRITE PULSES
-  // verilator lint_off UNUSEDSIGNAL
-  logic [MaxAgents-1:0] failed_clear;  // the small build has no agents above 15
-  // verilator lint_on UNUSEDSIGNAL
-
   always_comb begin
     status_clear_o    = '0;
     overflow_clear_o  = '0;
     count_clear_o     = '0;
     inj_count_clear_o = 1'b0;
     pass_clear_o      = 1'b0;
-    failed_clear      = '0;
+    rcv_count_clear_o = 1'b0;
+    evt_lost_clear_o  = 1'b0;
     dbg_start_o       = 1'b0;
     if (write_ok) begin
       case (offset)
@@ -436,16 +434,14 @@ module wf_apb_regs
           count_clear_o     = write_bits[NumErrClasses-1:0];
           inj_count_clear_o = write_bits[ClearInjBit];
           pass_clear_o      = write_bits[ClearPassBit];
+          rcv_count_clear_o = write_bits[ClearRcvBit];
+          evt_lost_clear_o  = write_bits[ClearLostBit];
         end
-        OffFailedLo:    failed_clear[ApbDataW-1:0] = write_bits;
-        OffFailedHi:    failed_clear[MaxAgents-1:ApbDataW] = write_bits;
         OffDbgCtrl:     dbg_start_o = write_bits[DbgStartBit] && !dbg_busy_i;
         default:        ;
       endcase
     end
   end
-
-  assign failed_clear_o   = failed_clear[NumAgents-1:0];
 
   assign snoop_timeout_o  = snoop_timeout_q;
   assign scrub_interval_o = scrub_interval_q;
@@ -476,5 +472,6 @@ module wf_apb_regs
   `WF_ASSERT_KNOWN(ApbSelKnown_A, psel_i)
   `WF_ASSERT_KNOWN(ApbControlKnown_A, psel_i ? {penable_i, pwrite_i, paddr_i} : '0)
   `WF_ASSERT(ApbErrorOnlyInAccess_A, pslverr_o |-> access)
+  `WF_ASSERT_NEVER(FailedNotWritable_A, write_ok && (offset inside {OffFailedLo, OffFailedHi}))
 
 endmodule

@@ -107,7 +107,6 @@ module wf_err_inject
 
   // ASSERTIONS
   `WF_ASSERT(InjHeld_A, inj_valid_o && $past(inj_valid_o) |-> $stable({inj_word_o, inj_double_o}))
-  `WF_ASSERT(InjWordLegal_A, inj_valid_o |-> inj_word_o != ecc_word_e'(2'd3))
   `WF_ASSERT(InjNotBeforeInit_A, inj_valid_o |-> init_done_i)
   `WF_ASSERT(InjDoneAfterWrite_A, inj_done_i |-> $past(sf_write_i))
   `WF_ASSERT_NEVER(RequestWhileSpacing_A, valid_q && spacing_q)

@@ -11,18 +11,18 @@ module wf_err_log
   input logic rst_ni,
 
   // EVENTS
-  input logic     [NumSources-1:0] evt_valid_i,
+  input logic [NumSources-1:0] evt_valid_i,
   input err_evt_t [NumSources-1:0] evt_i,
-  input logic                      agent_fail_valid_i,
-  input agent_t                    agent_fail_i,
-  input logic                      timeout_fail_valid_i,
-  input agent_t                    timeout_fail_i,
+  input logic agent_fail_valid_i,
+  input agent_t agent_fail_i,
+  input logic timeout_fail_valid_i,
+  input agent_t timeout_fail_i,
+  input logic [NumErrClasses-1:0] lost_i,  // classes of events lost before they got here
 
   // SOFTWARE CLEARS
-  input logic        [NumErrClasses-1:0] status_clear_i,
-  input logic        [NumErrClasses-1:0] overflow_clear_i,
-  input logic        [NumErrClasses-1:0] count_clear_i,
-  input agent_mask_t                     failed_clear_i,
+  input logic [NumErrClasses-1:0] status_clear_i,
+  input logic [NumErrClasses-1:0] overflow_clear_i,
+  input logic [NumErrClasses-1:0] count_clear_i,
 
   // STATE
   output logic        [NumErrClasses-1:0]             status_o,
@@ -88,7 +88,7 @@ module wf_err_log
     assign any_hit      = |hit;
     assign class_hit[c] = any_hit;
     assign many_hits    = hits > SourceW'(1'b1);
-    assign overflow_evt = (any_hit && status_now[c]) || many_hits;
+    assign overflow_evt = (any_hit && status_now[c]) || many_hits || lost_i[c];
 
     // Lowest source index wins the capture
     always_comb begin
@@ -148,12 +148,12 @@ module wf_err_log
     end
   end
 
-  // A failure reported in the cycle software clears the bit stays set
+  // Only a reset clears the mask
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       failed_q <= '0;
     end else begin
-      failed_q <= (failed_q & ~failed_clear_i) | failed_set;
+      failed_q <= failed_q | failed_set;
     end
   end
 
@@ -169,5 +169,6 @@ module wf_err_log
     `WF_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i[s])
   end
   `WF_ASSERT(FailedSetSticky_A, failed_set != '0 |=> &(failed_q | ~$past(failed_set)))
+  `WF_ASSERT(FailedNeverCleared_A, &(failed_q | ~$past(failed_q)))
 
 endmodule

@@ -1,4 +1,5 @@
-// RAS unit: APB registers, error logging, failed-agent mask, scrubber, debug window and injection.
+// RAS unit: APB registers, error logging, failed-agent mask, scrubber, debug window, injection
+// and the recovery queue.
 `include "wf_assert.svh"
 
 module wf_ras
@@ -46,18 +47,18 @@ module wf_ras
   input  agent_t             agent_fail_i,
 
   // ERROR EVENTS
-  input logic     pipe_err_valid_i,
-  input err_evt_t pipe_err_i,
-  input logic     ingress_err_valid_i,
-  input err_evt_t ingress_err_i,
-  input logic     snoop_err_valid_i,
-  input err_evt_t snoop_err_i,
-  input logic     mem_err_valid_i,
-  input err_evt_t mem_err_i,
-  input logic     trk_err_valid_i,
-  input err_evt_t trk_err_i,
-  input logic [NumErrClasses-1:0] snoop_err_lost_i,
-  input logic [NumErrClasses-1:0] mem_err_lost_i,
+  input logic                         pipe_err_valid_i,
+  input err_evt_t                     pipe_err_i,
+  input logic                         ingress_err_valid_i,
+  input err_evt_t                     ingress_err_i,
+  input logic                         snoop_err_valid_i,
+  input err_evt_t                     snoop_err_i,
+  input logic                         mem_err_valid_i,
+  input err_evt_t                     mem_err_i,
+  input logic                         trk_err_valid_i,
+  input err_evt_t                     trk_err_i,
+  input logic     [NumErrClasses-1:0] snoop_err_lost_i,
+  input logic     [NumErrClasses-1:0] mem_err_lost_i,
 
   // RECOVERY
   input  logic        rcv_post_valid_i,
@@ -72,6 +73,8 @@ module wf_ras
   localparam int unsigned CountW = 32;
   localparam int unsigned IntervalW = 32;
   localparam int unsigned PeriodW = 16;
+  localparam int unsigned RcvDepth = 4;
+  localparam int unsigned LostSumW = $clog2(2 * NumErrClasses + 1);
 
   // ERROR LOG
   logic        [   NumSources-1:0]             evt_valid;
@@ -85,7 +88,6 @@ module wf_ras
   logic        [NumErrClasses-1:0]             status_clear;
   logic        [NumErrClasses-1:0]             overflow_clear;
   logic        [NumErrClasses-1:0]             count_clear;
-  agent_mask_t                                 failed_clear;
 
   // Lower index wins the capture when one class arrives from two units in one cycle
   assign evt_valid = {
@@ -95,6 +97,57 @@ module wf_ras
 
   // Writeback-data timeouts come only from the tracker table; snoop timeouts use agent_fail
   assign timeout_fail_valid = trk_err_valid_i && (trk_err_i.cls == ERR_TIMEOUT);
+
+  // LOST EVENTS AND RECOVERY STARTS
+  // Both inputs come from deep logic in their units, so they are registered before they reach
+  // the overflow bits and the counter adders. The clears are delayed by the same cycle, so an
+  // event is still counted after a clear of its own cycle.
+  logic [NumErrClasses-1:0] snoop_lost_q;
+  logic [NumErrClasses-1:0] mem_lost_q;
+  logic                     rcv_start_q;
+  logic                     rcv_count_clear;
+  logic                     evt_lost_clear;
+  logic                     rcv_count_clear_q;
+  logic                     evt_lost_clear_q;
+  logic [     LostSumW-1:0] lost_sum;
+  logic [       CountW-1:0] rcv_count_q;
+  logic [       CountW-1:0] evt_lost_q;
+  logic [       CountW-1:0] rcv_count_base;
+  logic [       CountW-1:0] evt_lost_base;
+  logic [         CountW:0] rcv_count_next;
+  logic [         CountW:0] evt_lost_next;
+
+  always_comb begin
+    lost_sum = '0;
+    for (int unsigned c = 0; c < NumErrClasses; c++) begin
+      lost_sum = lost_sum + LostSumW'(snoop_lost_q[c]) + LostSumW'(mem_lost_q[c]);
+    end
+  end
+
+  assign rcv_count_base = rcv_count_clear_q ? '0 : rcv_count_q;
+  assign evt_lost_base  = evt_lost_clear_q ? '0 : evt_lost_q;
+  assign rcv_count_next = {1'b0, rcv_count_base} + (CountW + 1)'(rcv_start_q);
+  assign evt_lost_next  = {1'b0, evt_lost_base} + (CountW + 1)'(lost_sum);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snoop_lost_q      <= '0;
+      mem_lost_q        <= '0;
+      rcv_start_q       <= 1'b0;
+      rcv_count_clear_q <= 1'b0;
+      evt_lost_clear_q  <= 1'b0;
+      rcv_count_q       <= '0;
+      evt_lost_q        <= '0;
+    end else begin
+      snoop_lost_q      <= snoop_err_lost_i;
+      mem_lost_q        <= mem_err_lost_i;
+      rcv_start_q       <= rcv_start_i;
+      rcv_count_clear_q <= rcv_count_clear;
+      evt_lost_clear_q  <= evt_lost_clear;
+      rcv_count_q       <= rcv_count_next[CountW] ? '1 : rcv_count_next[CountW-1:0];
+      evt_lost_q        <= evt_lost_next[CountW] ? '1 : evt_lost_next[CountW-1:0];
+    end
+  end
 
   wf_err_log #(
     .NumSources(NumSources)
@@ -107,10 +160,10 @@ module wf_ras
     .agent_fail_i        (agent_fail_i),
     .timeout_fail_valid_i(timeout_fail_valid),
     .timeout_fail_i      (trk_err_i.agent),
+    .lost_i              (snoop_lost_q | mem_lost_q),
     .status_clear_i      (status_clear),
     .overflow_clear_i    (overflow_clear),
     .count_clear_i       (count_clear),
-    .failed_clear_i      (failed_clear),
     .status_o            (status),
     .overflow_o          (overflow),
     .capture_o           (capture),
@@ -200,7 +253,10 @@ module wf_ras
     .status_clear_o   (status_clear),
     .overflow_clear_o (overflow_clear),
     .count_clear_o    (count_clear),
-    .failed_clear_o   (failed_clear),
+    .rcv_count_i      (rcv_count_base),
+    .evt_lost_i       (evt_lost_base),
+    .rcv_count_clear_o(rcv_count_clear),
+    .evt_lost_clear_o (evt_lost_clear),
     .scrub_set_i      (scrub_set),
     .scrub_passes_i   (scrub_passes),
     .pass_clear_o     (pass_clear),
@@ -306,11 +362,53 @@ module wf_ras
   assign irq_o         = irq_q;
   assign failed_mask_o = failed_mask;
 
-  logic unused_rcv;
-  assign unused_rcv = ^{snoop_err_lost_i, mem_err_lost_i, rcv_post_valid_i, rcv_post_addr_i,
-                        rcv_req_ready_i, rcv_start_i};
-  assign rcv_req_valid_o = 1'b0;
-  assign rcv_req_addr_o  = '0;
+  // RECOVERY QUEUE
+  // Lines shift towards entry 0, which is the registered head. A post of a line already queued
+  // is merged, and a post that finds every entry taken is not kept, because the scrubber and the
+  // waiting request post the line again.
+  logic        [RcvDepth-1:0] rcv_valid_q;
+  local_addr_t [RcvDepth-1:0] rcv_addr_q;
+  logic                       rcv_pop;
+  logic                       rcv_stall;
+  logic        [RcvDepth-1:0] rcv_match;
+  logic                       rcv_merge;
+  logic        [RcvDepth-1:0] rcv_kept_valid;
+  local_addr_t [RcvDepth-1:0] rcv_kept_addr;
+  logic        [RcvDepth-1:0] rcv_push;
+  logic                       rcv_full;
+
+  assign rcv_pop   = rcv_valid_q[0] && rcv_req_ready_i;
+  assign rcv_stall = rcv_valid_q[0] && !rcv_req_ready_i;
+
+  always_comb begin
+    for (int unsigned e = 0; e < RcvDepth; e++) begin
+      rcv_match[e] = rcv_valid_q[e] && (rcv_addr_q[e] == rcv_post_addr_i);
+    end
+  end
+
+  assign rcv_merge = rcv_match != '0;
+
+  // The post goes into the first entry left free after the pop
+  assign rcv_kept_valid = rcv_pop ? (rcv_valid_q >> 1) : rcv_valid_q;
+  assign rcv_kept_addr = rcv_pop ? (rcv_addr_q >> LocalW) : rcv_addr_q;
+  assign rcv_full = rcv_kept_valid[RcvDepth-1];
+  assign rcv_push = (rcv_post_valid_i && !rcv_merge) ?
+      (~rcv_kept_valid & {rcv_kept_valid[RcvDepth-2:0], 1'b1}) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcv_valid_q <= '0;
+      rcv_addr_q  <= '0;
+    end else begin
+      rcv_valid_q <= rcv_kept_valid | rcv_push;
+      for (int unsigned e = 0; e < RcvDepth; e++) begin
+        rcv_addr_q[e] <= rcv_push[e] ? rcv_post_addr_i : rcv_kept_addr[e];
+      end
+    end
+  end
+
+  assign rcv_req_valid_o = rcv_valid_q[0];
+  assign rcv_req_addr_o  = rcv_addr_q[0];
 
   // ASSERTIONS
   `WF_ASSERT(MaintHeld_A, maint_valid_o && !maint_ready_i |=> maint_valid_o && $stable(maint_op_o))
@@ -320,6 +418,22 @@ module wf_ras
   `WF_ASSERT(DbgStartWhenIdle_A, dbg_start |-> !dbg_busy_q)
   `WF_ASSERT(IrqFollowsStatus_A, irq_o == $past(|(status & irq_enable)))
   `WF_ASSERT(FailedMaskCoversFailure_A, agent_fail_valid_i |=> failed_mask_o[$past(agent_fail_i)])
+  `WF_ASSERT(FailedMaskSticky_A, &(failed_mask_o | ~$past(failed_mask_o)))
+  `WF_ASSERT_NEVER(RcvPopEmpty_A, rcv_req_ready_i && !rcv_req_valid_o)
+  `WF_ASSERT(RcvHeadHeld_A, rcv_stall |=> rcv_req_valid_o && $stable(rcv_req_addr_o))
+  `WF_ASSERT(RcvPacked_A, (rcv_valid_q & (rcv_valid_q + 1'b1)) == '0)
+  `WF_ASSERT(RcvPushOne_A, $onehot0(rcv_push))
+  `WF_ASSERT(RcvPostKept_A, rcv_post_valid_i && !rcv_merge && !rcv_full |-> rcv_push != '0)
+  `WF_COVER(RcvMerge_C, rcv_post_valid_i && rcv_merge)
+  `WF_COVER(RcvFullDrop_C, rcv_post_valid_i && !rcv_merge && rcv_full)
+  for (genvar i = 0; i < RcvDepth; i++) begin : g_rcv_check
+    for (genvar j = i + 1; j < RcvDepth; j++) begin : g_pair
+      `WF_ASSERT_NEVER(RcvNoDuplicate_A,
+                       rcv_valid_q[i] && rcv_valid_q[j] && (rcv_addr_q[i] == rcv_addr_q[j]))
+    end
+  end
+  `WF_ASSERT_KNOWN(RcvPostKnown_A, rcv_post_valid_i)
+  `WF_ASSERT_KNOWN(RcvReadyKnown_A, rcv_req_ready_i)
   `WF_ASSERT_KNOWN(MaintReadyKnown_A, maint_ready_i)
   `WF_ASSERT_KNOWN(DbgValidKnown_A, dbg_valid_i)
   `WF_ASSERT_KNOWN(InitDoneKnown_A, init_done_i)
