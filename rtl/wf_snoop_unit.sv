@@ -53,11 +53,11 @@ module wf_snoop_unit
     output logic        qry_owner_dirty_o,
 
     // FAILURES AND ERRORS
-    output logic     agent_fail_valid_o,
-    output agent_t   agent_fail_o,
-    output logic     err_valid_o,
-    output err_evt_t err_o,
-    output logic [NumErrClasses-1:0] err_lost_o
+    output logic                         agent_fail_valid_o,
+    output agent_t                       agent_fail_o,
+    output logic                         err_valid_o,
+    output err_evt_t                     err_o,
+    output logic     [NumErrClasses-1:0] err_lost_o
 );
 
   // LOCAL TYPES AND SIZES
@@ -135,6 +135,8 @@ module wf_snoop_unit
   trk_mask_t                            fwd_todo_q;  // FWD flit still to send
   trk_mask_t                            mask_todo_q;  // INV, BINV or QUERY flit still to send
   trk_mask_t                            fwd_valid_q;  // the job has a forward target
+  trk_mask_t                            owner_q;  // BINV job with an owner, kept in fwd_agent_q
+  trk_mask_t                            lapse_q;  // owner left out as failed, times out at once
   agent_mask_t [NumTrk-1:0]             pending_q;
   logic        [NumTrk-1:0][TimerW-1:0] timer_q;
   snp_op_e     [NumTrk-1:0]             fwd_op_q;
@@ -147,14 +149,15 @@ module wf_snoop_unit
   trk_mask_t                            waiting;
   trk_mask_t                            expired;
 
+  // An agent declared failed after its snoop left may still answer, so its pending bit stays and
+  // the job runs to its own bound. A forward target or BINV owner that had failed before its flit
+  // left was sent nothing, and the job times out as soon as every other answer is in.
   for (genvar t = 0; t < NumTrk; t++) begin : g_status
-    assign busy[t] = fwd_todo_q[t] || mask_todo_q[t] || (pending_q[t] != '0);
+    assign busy[t] = fwd_todo_q[t] || mask_todo_q[t] || (pending_q[t] != '0) || lapse_q[t];
     assign waiting[t] = !fwd_todo_q[t] && !mask_todo_q[t] && (pending_q[t] != '0);
-    // An agent that failed after the job was loaded never answers, so a job left waiting only on
-    // failed agents expires at once instead of running to the bound.
-    assign expired[t] = waiting[t] &&
-        (((timeout_cycles_i != '0) && (timer_q[t] >= timeout_cycles_i)) ||
-         ((pending_q[t] & ~failed_mask_i) == '0));
+    assign expired[t] = !fwd_todo_q[t] && !mask_todo_q[t] &&
+        ((waiting[t] && (timeout_cycles_i != '0) && (timer_q[t] >= timeout_cycles_i)) ||
+         ((pending_q[t] == '0) && lapse_q[t]));
   end
 
   assign snp_done_o = ~busy;
@@ -177,6 +180,8 @@ module wf_snoop_unit
   logic        res_load;
   logic        binv_load;
   logic        res_fwd;
+  logic        res_lapse;
+  logic        binv_lapse;
   agent_mask_t res_fwd_mask;
   agent_mask_t res_inv_mask;
   agent_mask_t binv_mask;
@@ -189,14 +194,15 @@ module wf_snoop_unit
       ((res_i.kind == OP_REQ) || (res_i.kind == OP_REBUILD));
   assign binv_load = res_valid_i && res_i.binv_valid;
 
-  // A forward to an agent already failed is not sent. Its pending bit stays so the job expires
-  // and the tracker learns through snp_timeout_o that the owner never answered.
+  // A failed forward target or BINV owner is sent nothing and lapses instead
   assign res_fwd_mask = res_i.fwd_valid ? agent_onehot(res_i.fwd_agent) : '0;
   assign res_fwd = res_i.fwd_valid && !failed_mask_i[res_i.fwd_agent];
+  assign res_lapse = res_i.fwd_valid && failed_mask_i[res_i.fwd_agent];
   assign res_inv_mask = res_i.inv_mask & ~failed_mask_i & ~res_fwd_mask;
   assign res_inv = (res_inv_mask != '0);
   assign binv_mask = res_i.binv_mask & ~failed_mask_i;
   assign binv_todo = (binv_mask != '0);
+  assign binv_lapse = res_i.binv_owner_valid && failed_mask_i[res_i.binv_owner];
   assign qry_mask = ~failed_mask_i;
 
   // The hold from the tracker table is registered, so a BINV that needs a writeback reservation
@@ -235,7 +241,7 @@ module wf_snoop_unit
 
     assign fwd_bit = fwd_valid_q[t] ? agent_onehot(fwd_agent_q[t]) : '0;
     assign has_targets[t] = (pending_q[t] & ~failed_mask_i & ~fwd_bit) != '0;
-    assign sendable[t] = fwd_todo_q[t] || has_targets[t];
+    assign sendable[t] = fwd_todo_q[t] ? !failed_mask_i[fwd_agent_q[t]] : has_targets[t];
   end
 
   // ISSUE SELECT
@@ -270,6 +276,7 @@ module wf_snoop_unit
   job_kind_e   queued_kind;
   logic        queued_fwd_todo;
   logic        queued_fwd_valid;
+  logic        queued_owner;
   snp_op_e     queued_fwd_op;
   agent_t      queued_fwd_agent;
   agent_mask_t queued_pending;
@@ -284,6 +291,7 @@ module wf_snoop_unit
     op_bits          = '0;
     queued_fwd_todo  = 1'b0;
     queued_fwd_valid = 1'b0;
+    queued_owner     = 1'b0;
     queued_fwd_agent = '0;
     queued_pending   = '0;
     queued_req_agent = '0;
@@ -294,6 +302,7 @@ module wf_snoop_unit
       op_bits |= fwd_op_q[t] & {$bits(snp_op_e) {queued_grant[t]}};
       queued_fwd_todo |= fwd_todo_q[t] && queued_grant[t];
       queued_fwd_valid |= fwd_valid_q[t] && queued_grant[t];
+      queued_owner |= owner_q[t] && queued_grant[t];
       queued_fwd_agent |= fwd_agent_q[t] & {AgentW{queued_grant[t]}};
       queued_pending |= pending_q[t] & {NumAgents{queued_grant[t]}};
       queued_req_agent |= req_agent_q[t] & {AgentW{queued_grant[t]}};
@@ -304,18 +313,32 @@ module wf_snoop_unit
     queued_fwd_op = snp_op_e'(op_bits);
   end
 
+  // Agents that failed while the flit waited are left out and never answer, so their pending
+  // bits go when the flit leaves. A left-out forward target or BINV owner lapses.
+  agent_mask_t queued_fwd_dest;
+  agent_mask_t queued_unsent;
+  logic        queued_lapse;
+
+  assign queued_fwd_dest = agent_onehot(queued_fwd_agent) & ~failed_mask_i;
+
   always_comb begin
-    queued_dest = queued_pending & ~failed_mask_i;
+    queued_dest   = queued_pending & ~failed_mask_i;
+    queued_unsent = queued_pending & failed_mask_i;
     if (queued_fwd_valid) begin
-      queued_dest[queued_fwd_agent] = 1'b0;
+      queued_dest[queued_fwd_agent]   = 1'b0;
+      queued_unsent[queued_fwd_agent] = 1'b0;
     end
+    if (queued_fwd_todo) begin
+      queued_unsent = agent_onehot(queued_fwd_agent) & failed_mask_i;
+    end
+    queued_lapse = (queued_fwd_todo || queued_owner) && queued_unsent[queued_fwd_agent];
   end
 
   always_comb begin
     queued_flit = '0;
     if (queued_fwd_todo) begin
       queued_flit.op   = queued_fwd_op;
-      queued_flit.dest = agent_onehot(queued_fwd_agent);
+      queued_flit.dest = queued_fwd_dest;
     end else begin
       queued_flit.op   = mask_op(queued_kind);
       queued_flit.dest = queued_dest;
@@ -445,7 +468,7 @@ module wf_snoop_unit
           lane_drop[l] = !epoch_ok;
         end else begin
           lane_ok[l] = (idx < home_idx_t'(NumTrk)) && epoch_ok && pending_q[trk][src] && sent &&
-              op_ok && !failed_mask_i[src] && !duplicate;
+              op_ok && !duplicate;
           lane_drop[l] = !lane_ok[l];
         end
       end
@@ -533,6 +556,8 @@ module wf_snoop_unit
       fwd_todo_q <= '0;
       mask_todo_q <= '0;
       fwd_valid_q <= '0;
+      owner_q <= '0;
+      lapse_q <= '0;
       pending_q <= '0;
       timer_q <= '0;
     end else begin
@@ -540,30 +565,40 @@ module wf_snoop_unit
         if (res_load && (res_i.trk == trk_t'(t))) begin
           kind_q[t] <= JOB_REQ;
           fwd_valid_q[t] <= res_i.fwd_valid;
+          owner_q[t] <= 1'b0;
+          lapse_q[t] <= res_lapse;
           fwd_todo_q[t] <= res_fwd && !direct_fwd;
           mask_todo_q[t] <= res_inv && !direct_inv;
-          pending_q[t] <= res_fwd_mask | res_inv_mask;
+          pending_q[t] <= (res_fwd ? res_fwd_mask : '0) | res_inv_mask;
         end else if (binv_load && (res_i.binv_trk == trk_t'(t))) begin
           kind_q[t] <= JOB_BINV;
           fwd_valid_q[t] <= 1'b0;
+          owner_q[t] <= res_i.binv_owner_valid;
+          lapse_q[t] <= binv_lapse;
           fwd_todo_q[t] <= 1'b0;
           mask_todo_q[t] <= binv_todo && !direct_binv;
           pending_q[t] <= binv_mask;
         end else if (qry_start_valid_i && (qry_start_trk_i == trk_t'(t))) begin
           kind_q[t] <= JOB_QRY;
           fwd_valid_q[t] <= 1'b0;
+          owner_q[t] <= 1'b0;
+          lapse_q[t] <= 1'b0;
           fwd_todo_q[t] <= 1'b0;
           mask_todo_q[t] <= (qry_mask != '0);
           pending_q[t] <= qry_mask;
-        end else begin
-          if (queued_issue && (queued_trk == trk_t'(t))) begin
-            if (fwd_todo_q[t]) begin
-              fwd_todo_q[t] <= 1'b0;
-            end else begin
-              mask_todo_q[t] <= 1'b0;
-            end
+        end else if (timeout_d[t]) begin
+          lapse_q[t]   <= 1'b0;
+          pending_q[t] <= '0;
+        end else if (queued_issue && queued_grant[t]) begin
+          if (fwd_todo_q[t]) begin
+            fwd_todo_q[t] <= 1'b0;
+          end else begin
+            mask_todo_q[t] <= 1'b0;
           end
-          pending_q[t] <= timeout_d[t] ? '0 : pending_q[t] & ~rsp_clear[t];
+          lapse_q[t]   <= lapse_q[t] || queued_lapse;
+          pending_q[t] <= pending_q[t] & ~rsp_clear[t] & ~queued_unsent;
+        end else begin
+          pending_q[t] <= pending_q[t] & ~rsp_clear[t];
         end
         if (!waiting[t]) begin
           timer_q[t] <= '0;
@@ -583,6 +618,7 @@ module wf_snoop_unit
         req_txn_q[t] <= res_i.txn;
         addr_q[t] <= res_i.addr;
       end else if (binv_load && (res_i.binv_trk == trk_t'(t))) begin
+        fwd_agent_q[t] <= res_i.binv_owner;
         req_agent_q[t] <= '0;
         req_txn_q[t] <= '0;
         addr_q[t] <= res_i.binv_addr;
@@ -751,5 +787,14 @@ module wf_snoop_unit
   `WF_ASSERT_KNOWN(ResValidKnown_A, res_valid_i)
   `WF_ASSERT_KNOWN(LaneValidKnown_A, lane_valid_q)
   `WF_ASSERT(TimeoutClears_A, |snp_timeout_o |-> (snp_timeout_o & busy) == '0)
+  `WF_ASSERT_NEVER(SendToFailed_A, snp_valid_d && ((snp_d.dest & failed_mask_i) != '0))
+  for (genvar t = 0; t < NumTrk; t++) begin : g_job_check
+    `WF_ASSERT_NEVER(LapseOnQuery_A, lapse_q[t] && (kind_q[t] == JOB_QRY))
+    `WF_ASSERT_NEVER(OwnerOnlyBinv_A, owner_q[t] && (kind_q[t] != JOB_BINV))
+    `WF_ASSERT(LapseTimesOut_A, lapse_q[t] |=> busy[t] || snp_timeout_o[t])
+  end
+  for (genvar l = 0; l < RspInLanes; l++) begin : g_lane_check
+    `WF_COVER(FailedAnswerTaken_C, lane_ok[l] && failed_mask_i[lane_q[l].src])
+  end
 
 endmodule
