@@ -897,7 +897,7 @@ class wf_tb_env;
             12'h00C,
             12'h038,
             12'h03C,
-            12'h058,
+            12'h060,
             12'h07C,
             12'h0A4,
             12'h0C0,
@@ -983,11 +983,11 @@ class wf_tb_env;
         apb_r(RegDbgCtrl, set_mask | way_mask, 32'h000F_07FF);
         apb_w(RegDbgCtrl, 0);
         apb_w(RegInjCtrl, 32'hFFFF_000F);
-        apb_r(RegInjCtrl, 32'hFFFF_000C);
+        apb_r(RegInjCtrl, 32'hFFFF_000F);
         apb_w(RegInjCtrl, 32'h0000_0002);
         apb_r(RegInjCtrl, 32'h0000_0002);
         apb_w(RegInjCtrl, 32'h0000_0003);
-        apb_r(RegInjCtrl, 32'h0000_0002);
+        apb_r(RegInjCtrl, 32'h0000_0003);
         apb_w(RegInjCtrl, 0);
         apb_r(RegInjCtrl, 0);
 
@@ -996,8 +996,8 @@ class wf_tb_env;
         apb_r(RegCntClear, 0);
         apb_w(RegErrStatus, '1);
         apb_w(RegErrOverflow, '1);
-        apb_w(RegFailedLo, '1);
-        apb_w(RegFailedHi, '1);
+        apb_w(RegFailedLo, '1, '1, 1);
+        apb_w(RegFailedHi, '1, '1, 1);
         apb_r(RegErrStatus, 0);
         apb_r(RegFailedLo, 0);
         apb_r(RegFailedHi, 0);
