@@ -143,7 +143,8 @@ Field               Bits    Access Reset   Meaning
 STATUS[c]           8:0     W1C    0       an error of class c was captured
 IRQ_EN[c]           8:0     RW     0       STATUS[c] drives irq_o
 OVERFLOW[c]         8:0     W1C    0       an error of class c arrived while STATUS[c] was
-                                           set, or two arrived in one cycle
+                                           set, two arrived in one cycle, or one was lost
+                                           before it reached the capture
 =================== ======= ====== ======= =================================================
 
 CNT_CLEAR
@@ -222,6 +223,16 @@ CTRL.PERIOD      31:16   RW     0       spacing N of repeated injections in filt
 COUNT.COUNT      31:0    RO     0       injections applied, saturating
 ================ ======= ====== ======= ======================================================
 
+RCV_COUNT, EVT_LOST
+~~~~~~~~~~~~~~~~~~~
+
+=================== ======= ====== ======= =================================================
+Field               Bits    Access Reset   Meaning
+=================== ======= ====== ======= =================================================
+RCV_COUNT.COUNT     31:0    RO     0       QUERY broadcasts started, saturating
+EVT_LOST.COUNT      31:0    RO     0       error events lost before capture, saturating
+=================== ======= ====== ======= =================================================
+
 ERR_COUNT[c]
 ~~~~~~~~~~~~
 
@@ -291,7 +302,9 @@ Failed-agent mask
 A bit of FAILED_LO or FAILED_HI is set when the snoop unit declares that agent failed after a snoop
 timeout, and when the tracker table reports a TIMEOUT error (writeback data that never came), for
 the agent named in that error. The mask is driven to the snoop unit, the tracker table and the
-filter pipeline, which leave failed agents out of every later snoop and drop their responses.
+filter pipeline, which leave failed agents out of every later snoop. A response from a failed
+agent is dropped unless a tracker still waits for it (see Dropped responses in the interface
+specification).
 The mask is cleared only by a reset of the slice. Software can read it but not change it, because
 an agent that rejoined with an empty cache would let a later forward or recovery read stale memory
 for a line it held dirty.

@@ -69,8 +69,12 @@
 #define WF_HN_CNT_CLEAR_INJ_COUNT_MASK      0x00010000u
 #define WF_HN_CNT_CLEAR_SCRUB_PASSES_SHIFT  17u
 #define WF_HN_CNT_CLEAR_SCRUB_PASSES_MASK   0x00020000u
+#define WF_HN_CNT_CLEAR_RCV_COUNT_SHIFT     18u
+#define WF_HN_CNT_CLEAR_RCV_COUNT_MASK      0x00040000u
+#define WF_HN_CNT_CLEAR_EVT_LOST_SHIFT      19u
+#define WF_HN_CNT_CLEAR_EVT_LOST_MASK       0x00080000u
 
-/* FAILED_LO (agents 0 to 31), FAILED_HI (agents 32 to 63) */
+/* FAILED_LO (agents 0 to 31), FAILED_HI (agents 32 to 63), read-only, cleared by reset */
 #define WF_HN_FAILED_LO                 0x030u
 #define WF_HN_FAILED_HI                 0x034u
 
@@ -104,6 +108,8 @@
 #define WF_HN_DBG_STATE_STATE_MASK      0x00000003u
 #define WF_HN_DBG_STATE_OWNER_SHIFT     8u
 #define WF_HN_DBG_STATE_OWNER_MASK      0x00003F00u
+#define WF_HN_DBG_STATE_LOST_COUNT_SHIFT 16u
+#define WF_HN_DBG_STATE_LOST_COUNT_MASK  0x000F0000u
 #define WF_HN_SF_STATE_S                0u
 #define WF_HN_SF_STATE_EM               1u
 #define WF_HN_SF_STATE_O                2u
@@ -139,9 +145,16 @@
 #define WF_HN_INJ_WORD_TAG              0u
 #define WF_HN_INJ_WORD_STATE            1u
 #define WF_HN_INJ_WORD_PARITY           2u
+#define WF_HN_INJ_WORD_PAIR             3u
 
 /* INJ_COUNT */
 #define WF_HN_INJ_COUNT                 0x054u
+
+/* RCV_COUNT */
+#define WF_HN_RCV_COUNT                 0x058u
+
+/* EVT_LOST */
+#define WF_HN_EVT_LOST                  0x05Cu
 
 /* ERR_COUNT, one per class */
 #define WF_HN_ERR_COUNT_BASE            0x080u
