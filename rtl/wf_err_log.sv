@@ -11,13 +11,13 @@ module wf_err_log
   input logic rst_ni,
 
   // EVENTS
-  input logic [NumSources-1:0] evt_valid_i,
-  input err_evt_t [NumSources-1:0] evt_i,
-  input logic agent_fail_valid_i,
-  input agent_t agent_fail_i,
-  input logic timeout_fail_valid_i,
-  input agent_t timeout_fail_i,
-  input logic [NumErrClasses-1:0] lost_i,  // classes of events lost before they got here
+  input logic     [   NumSources-1:0] evt_valid_i,
+  input err_evt_t [   NumSources-1:0] evt_i,
+  input logic                         agent_fail_valid_i,
+  input agent_t                       agent_fail_i,
+  input logic                         timeout_fail_valid_i,
+  input agent_t                       timeout_fail_i,
+  input logic     [NumErrClasses-1:0] lost_i,                // classes lost before capture
 
   // SOFTWARE CLEARS
   input logic [NumErrClasses-1:0] status_clear_i,

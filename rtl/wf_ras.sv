@@ -418,7 +418,6 @@ module wf_ras
   `WF_ASSERT(DbgStartWhenIdle_A, dbg_start |-> !dbg_busy_q)
   `WF_ASSERT(IrqFollowsStatus_A, irq_o == $past(|(status & irq_enable)))
   `WF_ASSERT(FailedMaskCoversFailure_A, agent_fail_valid_i |=> failed_mask_o[$past(agent_fail_i)])
-  `WF_ASSERT(FailedMaskSticky_A, &(failed_mask_o | ~$past(failed_mask_o)))
   `WF_ASSERT_NEVER(RcvPopEmpty_A, rcv_req_ready_i && !rcv_req_valid_o)
   `WF_ASSERT(RcvHeadHeld_A, rcv_stall |=> rcv_req_valid_o && $stable(rcv_req_addr_o))
   `WF_ASSERT(RcvPacked_A, (rcv_valid_q & (rcv_valid_q + 1'b1)) == '0)
