@@ -488,17 +488,22 @@ Errors, timeouts and recovery
    * - Memory read error, or poison from memory
      - DAT with poison and the protocol's grant
 
-Snoop timeout. Every snoop has one programmable bound (register ``SNOOP_TIMEOUT``, in cycles). An
+Snoop timeout. Every snoop has one programmable bound (register ``SNP_TIMEOUT``, in cycles). An
 agent that has not answered when the bound expires is declared failed. It is set in the
 failed-agent mask, the event is logged, and it is left out of every later snoop mask. The mask is
 cleared only by a reset of the slice, because an agent that rejoined with an empty cache would let
 a later forward or recovery read stale memory for a line it held dirty. A requester waiting on a
-forward to a failed owner gets memory data marked poisoned. When a BINV to an owner or a QUERY
-times out, or the data after WB_GO never comes within the bound, the home writes the line to
-memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a completion
+forward to a failed owner gets memory data marked poisoned. When a BINV to an owner times out, a
+QUERY times out with no QRY_M, QRY_O or QRY_E answer, or the data after WB_GO never comes within
+the bound, the home writes the line to memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a completion
 is bounded in the same way: an agent that does not acknowledge is declared failed and its
 completion-wait entries are released. It stays listed as the owner of any line it was granted, so
 the failed-owner rules below cover that line.
+
+Failed agents. A read-class request (GETS, GETX, UPG) from a failed agent gets the error completion
+of a misrouted read (DAT with error, poison and grant I) and is logged as a REQ error, because the
+agent is no longer covered by the snoops of other requests. A PUTX from a failed agent is served
+normally, so a listed owner that is still alive saves its dirty data.
 
 Failed owners. An agent already failed when a request is looked up counts as timed out wherever it
 is the owner, and is sent nothing:
@@ -508,7 +513,10 @@ is the owner, and is sent nothing:
 * a victim whose owner has failed is written to memory marked poisoned once the BINV answers of its
   other holders are in;
 * a recovery in which no agent answers QRY_M, QRY_O or QRY_E while any agent is failed writes the
-  line to memory marked poisoned before the request that recovered it reads memory.
+  line to memory marked poisoned, before the request that recovered it reads memory or, for a
+  recovery tracker, before the tracker retires. This holds also when the QUERY timed out: a QUERY
+  timeout writes the line poisoned only when no answer was QRY_M, QRY_O or QRY_E, because a clean E
+  copy equals memory and a dirty owner keeps its data for the replay.
 
 A snoop whose destinations have all failed before it leaves is not sent, and a failed forward
 target or BINV owner then counts as timed out at once.
@@ -519,7 +527,11 @@ snoop: FWDED or NODATA from a forward target, ACK for INV, ACK or BINV_DATA for 
 QUERY. This holds also for an agent declared failed after the snoop was sent: a tracker still
 waiting for its answer takes it, so dirty BINV data that arrives late is written normally. Any
 other response, any other response from a failed agent, and a second copy of one response in the
-same cycle are dropped and logged. A COMP_ACK is accepted for any home index whose epoch matches.
+same cycle are dropped and logged. A COMP_ACK is accepted only for a home index whose epoch matches
+and only from the agent that the completion was sent to. A DAT-in beat is accepted only with the
+current epoch of its home index and only from the agent that index waits for (the PUTX requester
+after WB_GO, or the victim's owner after BINV_DATA). The source check keeps a late COMP_ACK or beat
+of a failed agent from being taken after the 2-bit epoch has wrapped.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The
@@ -547,10 +559,17 @@ and broadcasts QUERY for it to every agent that has not failed, the requester in
 answers give the holder set and the owner (the agent that answered E, O or M), and the request is
 then replayed with that result:
 
-* hit on an UNKNOWN way: the rebuilt entry is written into that way;
-* miss with holders found: the line goes into a LOST way of the set if there is one, which clears
-  it; otherwise it allocates normally and the count goes down by one, unless it is 15;
+* hit on an UNKNOWN way: the rebuilt entry is written into that way; with no holder the way is
+  served as a miss that allocates into it;
+* miss with holders found: the line goes into the lowest LOST way of the set, held or not, if there
+  is one, which clears it; otherwise it allocates normally and the count goes down by one, unless
+  it is 0 or 15;
 * miss with no holder: the request allocates normally and the count is unchanged.
+
+A recovered request then follows the protocol table with the rebuilt entry. A PUTX whose rebuilt
+entry names it as owner of an O line allocates like any other request, because the sharers stay
+listed. There are two QUERY contexts in the large build and one in the small build. A request that
+needs recovery while every context is busy waits, holding its line, until one frees.
 
 Allocation takes an invalid way first, then a LOST way that no tracker, completion-wait entry or
 waiter holds (the way is reused without a snoop, and the count goes up by one, saturating), then the
@@ -566,9 +585,10 @@ oldest line when one is free and the line is not held, looks it up, and recovers
 still UNKNOWN: the rebuilt entry is written into the way, or the way is invalidated if nobody holds
 the line. A queued line that is held when its turn comes is dropped, because its holder's own lookup
 recovers it or its holder's retirement wakes the request that posted it. A post that finds the queue
-full is not kept. Every request waiting for a way in its set is woken when any recovery tracker
-retires, replays and posts again, and the scrubber finds the way again on its next pass, so the set
-frees a way within one recovery. The QUERY context of a recovery is freed as soon as every answer
+full is not kept. Every request waiting for a way in its set is woken whenever a line leaves the
+queue (taken by a recovery tracker or dropped) and whenever a recovery tracker retires, replays and
+posts again. A refused post is therefore always made again once the queue has room, without relying
+on the scrubber, and the set frees a way once the recoveries queued ahead of its own have run. The QUERY context of a recovery is freed as soon as every answer
 is in, and the tracker keeps the holder set and owner for its replay, so a request waiting for a
 way never holds a context.
 
