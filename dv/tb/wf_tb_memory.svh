@@ -9,6 +9,7 @@ class wf_tb_memory;
   typedef struct {
     logic [AxiIdW-1:0] id;
     line_addr_t        line;
+    longint            issued;
   } aw_t;
 
   typedef struct {
@@ -22,7 +23,18 @@ class wf_tb_memory;
     longint            due;
     logic [AxiIdW-1:0] id;
     logic [1:0]        resp;
+    int                write;  // index into the write log
   } b_job_t;
+
+  // Every write in AW order, kept so that tests can check the order of writes to one line.
+  typedef struct {
+    line_addr_t line;
+    longint     aw_cycle;
+    longint     b_cycle;
+    bit         poison;
+    bit         error;
+    longint     token;
+  } write_rec_t;
 
   wf_tb_cfg          cfg;
   wf_tb_rand         rng;
@@ -40,6 +52,7 @@ class wf_tb_memory;
   aw_t               aw_q         [          $];
   w_beat_t           w_q          [          $];
   b_job_t            b_q          [          $];
+  write_rec_t        write_log    [          $];
 
   // R and B channel state
   bit                r_active;
@@ -72,6 +85,7 @@ class wf_tb_memory;
     aw_q.delete();
     w_q.delete();
     b_q.delete();
+    write_log.delete();
     r_active = 0;
     b_active = 0;
     arready = 0;
@@ -133,7 +147,7 @@ class wf_tb_memory;
 
     if (o.awvalid && i.awready) begin
       void'(check_addr("AW", o.awaddr, o.awlen, o.awsize, o.awburst));
-      aw_q.push_back('{id: o.awid, line: o.awaddr[PaW-1:LineOffsetW]});
+      aw_q.push_back('{id: o.awid, line: o.awaddr[PaW-1:LineOffsetW], issued: now});
     end
     if (o.wvalid && i.wready)
       w_q.push_back('{data: o.wdata, strb: o.wstrb, last: o.wlast, user: o.wuser});
@@ -165,10 +179,16 @@ class wf_tb_memory;
         poisoned[aw.line] = poison;
         ref_mem_write(now, longint'(aw.line), longint'(d[63:0]), int'(poison));
       end
-      b_q.push_back('{due: now + cfg.b_latency, id: aw.id, resp: err ? 2'b10 : AxiRespOkay});
+      write_log.push_back('{line: aw.line, aw_cycle: aw.issued, b_cycle: -1, poison: poison,
+                          error: err, token: longint'(d[63:0])});
+      b_q.push_back('{due: now + cfg.b_latency, id: aw.id, resp: err ? 2'b10 : AxiRespOkay,
+                    write: write_log.size() - 1});
     end
 
-    if (i.bvalid && o.bready) b_active = 0;
+    if (i.bvalid && o.bready) begin
+      b_active = 0;
+      write_log[b_job.write].b_cycle = now;
+    end
   endfunction
 
   // NEXT CYCLE
