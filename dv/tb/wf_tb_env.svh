@@ -33,8 +33,46 @@ class wf_tb_env;
     CMD_TPUT_COMPARE,
     CMD_EXPECT_MEM_POISON,
     CMD_EXPECT_RECOVERED,
-    CMD_EXPECT_LOST
+    CMD_EXPECT_LOST,
+    CMD_APB_EXPECT,
+    CMD_SCAN,
+    CMD_SCAN_EXPECT,
+    CMD_WAIT_QUERY,
+    CMD_EXPECT_QUERY,
+    CMD_REQ_PICK,
+    CMD_REQ_BINV,
+    CMD_REQ_WAY,
+    CMD_STORE,
+    CMD_KILL,
+    CMD_EXPECT_MEM_CLEAN,
+    CMD_WRITE_ORDER,
+    CMD_RESET,
+    CMD_INJ_PERIOD_CHECK
   } cmd_e;
+
+  // Fields of CMD_SCAN_EXPECT
+  typedef enum int {
+    SC_LOST_WAYS,
+    SC_LOST_COUNT,
+    SC_UNKNOWN_WAYS,
+    SC_LINE_PRESENT,
+    SC_LINE_UNKNOWN,
+    SC_LINE_STATE
+  } scan_field_e;
+
+  // Modes of CMD_EXPECT_QUERY
+  typedef enum int {
+    QM_ALL,
+    QM_RECOVERY,
+    QM_REQUEST
+  } query_mode_e;
+
+  typedef struct {
+    longint     cycle;
+    line_addr_t line;
+    int         idx;
+    longint     dest;
+  } query_rec_t;
 
   typedef struct {
     cmd_e        kind;
@@ -79,11 +117,14 @@ class wf_tb_env;
   localparam logic [11:0] RegDbgSharers = 12'h04C;
   localparam logic [11:0] RegInjCtrl = 12'h050;
   localparam logic [11:0] RegInjCount = 12'h054;
+  localparam logic [11:0] RegRcvCount = 12'h058;
+  localparam logic [11:0] RegEvtLost = 12'h05C;
   localparam int ClsSfCe = 0;
   localparam int ClsSfUe = 1;
   localparam int ClsReq = 2;
   localparam int ClsRspDrop = 3;
   localparam int ClsTimeout = 4;
+  localparam int ClsAxiWr = 6;
   localparam int ClsDatDrop = 7;
   localparam logic [31:0] InjArm = 32'h10;
   localparam logic [31:0] InjDouble = 32'h4;
@@ -153,6 +194,24 @@ class wf_tb_env;
   // ID, HWCFG, ERR_STATUS, FAILED_LO, FAILED_HI, ERR_COUNT[TIMEOUT], CAP_SRC[TIMEOUT], CAP_ADDR_LO[TIMEOUT]
   localparam int RegReads[8] = '{'h000, 'h004, 'h020, 'h030, 'h034, 'h090, 'h144, 'h148};
 
+  // DIRECTED RECOVERY CHECKS
+  query_rec_t queries[$];
+  line_addr_t cand_lines[$];  // lines of REQ_PICK
+  bit picked[longint];
+  int scan_phase;
+  int scan_way;
+  int scan_polls;
+  logic [31:0] scan_tag[16];
+  logic [31:0] scan_state[16];
+  int unsigned checks_passed;
+  longint wait_start;
+  bit reset_request;
+  bit inj_armed;
+  bit first_req_valid;  // a request in the first cycle after CMD_RESET
+  line_addr_t first_req_line;
+  int unsigned inj_reqs;
+  int unsigned inj_queries;
+
   function new();
     string test;
     cfg = new();
@@ -193,6 +252,15 @@ class wf_tb_env;
     tput_begin = -1;
     inj_word = 1;
     inj_next = -1;
+    scan_phase = 0;
+    checks_passed = 0;
+    wait_start = -1;
+    reset_request = 0;
+    first_req_valid = 0;
+    first_req_line = '0;
+    inj_armed = 0;
+    inj_reqs = 0;
+    inj_queries = 0;
     now = 0;
     test_ok = build(test);
   endfunction
@@ -320,6 +388,7 @@ class wf_tb_env;
 
   // Arm one injection: word 0 tag, 1 state, 2 parity.
   function void inject(int word, bit double_bit);
+    if (double_bit) cmd(CMD_DAMAGE);
     apb_w(RegInjCtrl, InjArm | (double_bit ? InjDouble : 0) | 32'(word));
     cmd(CMD_APB_IDLE);
   endfunction
@@ -343,6 +412,63 @@ class wf_tb_env;
     req(x, REQ_GETX, line);
     req(y, REQ_GETS, line);
     req(x, REQ_PUTX, line);
+  endfunction
+
+  // RECOVERY HELPERS
+  function void apb_expect(logic [11:0] addr, logic [31:0] value, logic [31:0] mask = '1);
+    apb_cmd(CMD_APB_EXPECT, addr, value, mask);
+  endfunction
+
+  function void expect_rcv(int count);
+    apb_expect(RegRcvCount, count);
+  endfunction
+
+  function void expect_ue_count(int count);
+    apb_expect(reg_count(ClsSfUe), count);
+  endfunction
+
+  function void scan(line_addr_t line);
+    cmd(CMD_SCAN, 0, 0, line);
+  endfunction
+
+  function void scan_expect(scan_field_e field, int value, line_addr_t line = '0, int agent = 0);
+    cmd(CMD_SCAN_EXPECT, agent, int'(field), line, value);
+  endfunction
+
+  function void wait_query(line_addr_t line, int count, int timeout = 2000);
+    cmd(CMD_WAIT_QUERY, 0, timeout, line, count);
+  endfunction
+
+  function void expect_query(query_mode_e mode, int count, line_addr_t line = '0);
+    cmd(CMD_EXPECT_QUERY, 0, int'(mode), line, count);
+  endfunction
+
+  // A request to the next unused line of cand_lines that the model holds as lost (or not lost).
+  function void req_pick(int agent, req_op_e op, bit lost);
+    cmd(CMD_REQ_PICK, agent, int'(op), '0, int'(lost));
+    cmd(CMD_QUIET);
+  endfunction
+
+  // Arm an injection and let the next request of the script take it.
+  function void inject_on(int word, int agent, req_op_e op, line_addr_t line, int count);
+    inject(word, 1);
+    req(agent, op, line);
+    poll(RegInjCount, '1, count, 300);
+  endfunction
+
+  // Fill every way of the set of base with lines owned in M, agents from first up.
+  function void fill_set(line_addr_t base, int tag, int first);
+    for (int k = 0; k < SfWays; k++) begin
+      line_addr_t l;
+      l = ln(tag + k, int'(local_set(line_local(base))));
+      cand_lines.push_back(l);
+      cmd(CMD_REQ, (first + k) % NumAgents, int'(REQ_GETX), l, 1);
+    end
+    quiet_point();
+  endfunction
+
+  function int set_of(line_addr_t line);
+    return int'(local_set(line_local(line)));
   endfunction
 
   // TESTS
@@ -888,7 +1014,7 @@ class wf_tb_env;
         logic [31:0] set_mask;
         logic [31:0] way_mask;
         logic [11:0] unmapped [14];
-        logic [11:0] zero_regs[15];
+        logic [11:0] zero_regs[17];
         hwcfg = {1'(LargeBuild), 3'd0, 4'(SetW), 8'(SfWays), 8'(NumTrk), 8'(NumAgents)};
         set_mask = (32'(1) << SetW) - 1;
         way_mask = ((32'(1) << WayW) - 1) << 16;
@@ -897,7 +1023,7 @@ class wf_tb_env;
             12'h00C,
             12'h038,
             12'h03C,
-            12'h058,
+            12'h060,
             12'h07C,
             12'h0A4,
             12'h0C0,
@@ -928,7 +1054,9 @@ class wf_tb_env;
             RegDbgState,
             RegDbgSharers,
             RegInjCtrl,
-            RegInjCount
+            RegInjCount,
+            RegRcvCount,
+            RegEvtLost
         };
         foreach (zero_regs[k]) apb_r(zero_regs[k], 0);
         for (int c = 0; c < 9; c++) begin
@@ -948,6 +1076,10 @@ class wf_tb_env;
         apb_w(RegDbgState, '1, '1, 1);
         apb_w(RegDbgSharers, '1, '1, 1);
         apb_w(RegInjCount, '1, '1, 1);
+        apb_w(RegRcvCount, '1, '1, 1);
+        apb_w(RegEvtLost, '1, '1, 1);
+        apb_w(RegFailedLo, '1, '1, 1);
+        apb_w(RegFailedHi, '1, '1, 1);
         for (int c = 0; c < 9; c++) begin
           apb_w(reg_count(c), '1, '1, 1);
           for (int w = 0; w < 4; w++) apb_w(reg_cap(c, w), '1, '1, 1);
@@ -955,6 +1087,9 @@ class wf_tb_env;
         apb_r(RegId, 32'h5746_0100);
         apb_r(RegHwcfg, hwcfg);
         apb_r(RegScrubPasses, 0);
+        apb_r(RegRcvCount, 0);
+        apb_r(RegFailedLo, 0);
+        apb_r(RegFailedHi, 0);
         apb_r(reg_count(4), 0);
         apb_r(reg_cap(4, 2), 0);
 
@@ -982,12 +1117,12 @@ class wf_tb_env;
         apb_w(RegDbgCtrl, 32'h000F_07FF);
         apb_r(RegDbgCtrl, set_mask | way_mask, 32'h000F_07FF);
         apb_w(RegDbgCtrl, 0);
-        apb_w(RegInjCtrl, 32'hFFFF_000F);
-        apb_r(RegInjCtrl, 32'hFFFF_000C);
+        apb_w(RegInjCtrl, 32'hFFFF_002F);
+        apb_r(RegInjCtrl, 32'hFFFF_000F);
         apb_w(RegInjCtrl, 32'h0000_0002);
         apb_r(RegInjCtrl, 32'h0000_0002);
         apb_w(RegInjCtrl, 32'h0000_0003);
-        apb_r(RegInjCtrl, 32'h0000_0002);
+        apb_r(RegInjCtrl, 32'h0000_0003);
         apb_w(RegInjCtrl, 0);
         apb_r(RegInjCtrl, 0);
 
@@ -996,8 +1131,6 @@ class wf_tb_env;
         apb_r(RegCntClear, 0);
         apb_w(RegErrStatus, '1);
         apb_w(RegErrOverflow, '1);
-        apb_w(RegFailedLo, '1);
-        apb_w(RegFailedHi, '1);
         apb_r(RegErrStatus, 0);
         apb_r(RegFailedLo, 0);
         apb_r(RegFailedHi, 0);
@@ -1071,8 +1204,14 @@ class wf_tb_env;
           apb_r(reg_count(ClsSfUe), 1);
           quiet_point();
           cmd(CMD_EXPECT_RECOVERED, 0, 0, line);
+          expect_query(QM_RECOVERY, 1, line);
+          expect_rcv(1);
+          scan(line);
+          scan_expect(SC_LINE_STATE, 1, line, x);
         end
         req(r, REQ_GETS, line);
+        expect_query(QM_ALL, 1, line);
+        if (test == "ue_state_scrub") expect_rcv(1);
         cmd(CMD_EXPECT_STATE, x, 0, line, int'(ST_O));
         cmd(CMD_EXPECT_POISON, r, 0, line, 0);
         apb_r(reg_count(ClsSfUe), 1);
@@ -1095,29 +1234,479 @@ class wf_tb_env;
         cmd(CMD_DBG_CHECK);
       end
       "ue_tag_two": begin
-        // Two tag words of one set damaged by back-to-back writes to the set, then requests
-        // that miss in it must broadcast.
-        cmd(CMD_DAMAGE);
+        // Two tag words of one set damaged in one write (pair injection), then requests that
+        // miss in the set broadcast.
         req(x, REQ_GETX, ln(1800, 90));
-        apb_w(RegInjCtrl, (32'd1 << 16) | InjRepeat | InjDouble | InjArm);
-        cmd(CMD_REQ, y, int'(REQ_GETX), ln(1801, 90), 1);
-        cmd(CMD_REQ, r, int'(REQ_GETX), ln(1802, 90), 1);
-        wait_cycles(40);
-        apb_w(RegInjCtrl, 0);
-        quiet_point();
-        cmd(CMD_NOTE_REG);
-        script[$].addr = RegInjCount;
+        inject(3, 1);
+        req(y, REQ_GETX, ln(1801, 90));
+        poll(RegInjCount, '1, 1, 300);
         cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
-        cmd(CMD_NOTE_REG);
-        script[$].addr = reg_count(ClsSfUe);
+        scan(ln(1800, 90));
+        scan_expect(SC_LOST_WAYS, 2);
         cmd(CMD_EXPECT_LOST, 0, 0, ln(1800, 90));
         req(3, REQ_GETS, ln(1800, 90));
         req(3, REQ_GETS, ln(1801, 90));
         req(3, REQ_GETS, ln(1802, 90));
         req(3, REQ_GETS, ln(1803, 90));
+        expect_query(QM_REQUEST, 1, ln(1801, 90));
+        apb_cmd(CMD_APB_MIN, RegRcvCount, 1);
+        apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 1);
         expected_errors = 1 << ClsSfUe;
         cmd(CMD_DBG_CHECK);
       end
+
+      // LOST WAYS AND THE LOST-LINE COUNT
+      "lost_pair": begin
+        // A pair injection on one write of a full set leaves two LOST ways, and the QUERY of the
+        // next request to each lost line puts it back into a LOST way.
+        line_addr_t base;
+        base = ln(1900, 91);
+        fill_set(base, 1900, 1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, 0);
+        inject(3, 1);
+        req(NumAgents - 1, REQ_GETS, cand_lines[0], 0);
+        poll(RegInjCount, '1, 1, 300);
+        apb_r(RegInjCtrl, 0, 32'h30);
+        cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+        cmd(CMD_EXPECT_LOST, 0, 0, base);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 2);
+        scan_expect(SC_LOST_COUNT, 0);
+        expect_rcv(0);
+        req_pick(0, REQ_GETS, 1);
+        expect_rcv(1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 1);
+        scan_expect(SC_LOST_COUNT, 0);
+        req_pick(0, REQ_GETS, 1);
+        expect_rcv(2);
+        expect_query(QM_REQUEST, 2);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, 0);
+        // out of broadcast mode: a new line allocates with no QUERY
+        req(0, REQ_GETS, ln(1950, 91), 0);
+        expect_rcv(2);
+        expect_query(QM_ALL, 2);
+        // CNT_CLEAR bit 18 clears RCV_COUNT, and only with its byte lane
+        apb_w(RegCntClear, 32'h0004_0000, 4'b1011);
+        expect_rcv(2);
+        apb_w(RegCntClear, 32'h0004_0000);
+        expect_rcv(0);
+        apb_w(RegCntClear, 32'h0008_0000);
+        apb_expect(RegEvtLost, 0);
+        apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 1);
+        expect_row("binv", 1);
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "lost_reuse": begin
+        // A miss with no holder reuses a LOST way whose line is still held (count 1). The first
+        // lost line then goes into the other LOST way, and the second allocates with a victim
+        // and takes the count back to 0.
+        line_addr_t base;
+        base = ln(2000, 92);
+        fill_set(base, 2000, 1);
+        inject(3, 1);
+        req(NumAgents - 1, REQ_GETS, cand_lines[0], 0);
+        poll(RegInjCount, '1, 1, 300);
+        cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+        cmd(CMD_EXPECT_LOST, 0, 0, base);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 2);
+        scan_expect(SC_LOST_COUNT, 0);
+        req(0, REQ_GETS, ln(2050, 92), 0);
+        expect_rcv(1);
+        expect_query(QM_REQUEST, 1, ln(2050, 92));
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 1);
+        scan_expect(SC_LOST_COUNT, 1);
+        scan_expect(SC_LINE_STATE, 1, ln(2050, 92), 0);
+        req_pick(NumAgents - 2, REQ_GETS, 1);
+        expect_rcv(2);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, 1);
+        req_pick(NumAgents - 3, REQ_GETS, 1);
+        expect_rcv(3);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, 0);
+        req(0, REQ_GETS, ln(2051, 92), 0);
+        expect_rcv(3);
+        expect_query(QM_ALL, 3);
+        apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 1);
+        expect_row("binv", 2);
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "lost_count": begin
+        // Count 0, then 1 after a LOST-way reuse whose new tag is damaged again with its LOST
+        // partner, then 15 after a parity-word error while ways are LOST, sticky through
+        // recoveries with holders and a miss with none.
+        line_addr_t base;
+        base = ln(2100, 93);
+        fill_set(base, 2100, 1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, 0);
+        inject(3, 1);
+        req(NumAgents - 1, REQ_GETS, cand_lines[0], 0);
+        poll(RegInjCount, '1, 1, 300);
+        cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 2);
+        scan_expect(SC_LOST_COUNT, 0);
+
+        // reuse of a LOST way, then a pair injection on a hit of the reused way
+        cand_lines.push_back(ln(2150, 93));
+        picked[longint'(ln(2150, 93))] = 1;
+        req(0, REQ_GETS, ln(2150, 93), 0);
+        expect_rcv(1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 1);
+        scan_expect(SC_LOST_COUNT, 1);
+        inject(3, 1);
+        req(0, REQ_GETS, ln(2150, 93), 0);
+        poll(RegInjCount, '1, 2, 300);
+        expect_rcv(1);
+        cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 2);
+        scan_expect(SC_LOST_COUNT, 1);
+        scan_expect(SC_LINE_PRESENT, 0, ln(2150, 93));
+        picked.delete(longint'(ln(2150, 93)));
+
+        // parity-word error while two ways are LOST
+        cmd(CMD_RECOVERY_ANY, 0, 0, '0, 1);
+        inject(2, 1);
+        req_pick(NumAgents - 2, REQ_GETS, 0);
+        poll(RegInjCount, '1, 3, 300);
+        expect_rcv(1);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 2);
+        scan_expect(SC_LOST_COUNT, 15);
+
+        // three lost lines with holders, two into the LOST ways and the third allocated
+        for (int k = 0; k < 3; k++) begin
+          req_pick(NumAgents - 3 - k, REQ_GETS, 1);
+          expect_rcv(2 + k);
+          scan(base);
+          scan_expect(SC_LOST_WAYS, k < 2 ? 1 - k : 0);
+          scan_expect(SC_LOST_COUNT, 15);
+        end
+
+        // a miss with no holder still broadcasts, a hit does not
+        req(0, REQ_GETS, ln(2160, 93), 0);
+        expect_rcv(5);
+        expect_query(QM_REQUEST, 1, ln(2160, 93));
+        req(0, REQ_GETS, ln(2160, 93), 0);
+        expect_rcv(5);
+        scan(base);
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, 15);
+        apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 3);
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+      "all_lost": begin
+        // Pair injections on hits of even ways make every way of a full set LOST. Misses with no
+        // holder are then issued together, and then the lost lines. In a second set every way
+        // is UNKNOWN and held by nobody, so a miss posts and a recovery tracker frees a way.
+        int set;
+        int set2;
+        int count;
+        set = 94;
+        set2 = 95;
+        count = 0;
+        cfg.max_cycles = 80000;
+        fill_set(ln(2200, set), 2200, 1);
+        scan(ln(2200, set));
+        for (int k = 0; k < SfWays / 2; k++) begin
+          inject(3, 1);
+          cmd(CMD_REQ_WAY, 0, int'(REQ_GETS), ln(2200, set), 2 * k);
+          quiet_point();
+          poll(RegInjCount, '1, k + 1, 300);
+          cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+          scan(ln(2200, set));
+          scan_expect(SC_LOST_WAYS, 2 * (k + 1));
+        end
+        expect_rcv(0);
+        for (int k = 0; k < SfWays; k++)
+        cmd(CMD_REQ, (SfWays + 1 + k) % NumAgents, int'(REQ_GETS), ln(2300 + k, set), 0);
+        quiet_point();
+        count = SfWays > 15 ? 15 : SfWays;
+        expect_rcv(SfWays);
+        scan(ln(2200, set));
+        scan_expect(SC_LOST_WAYS, 0);
+        scan_expect(SC_LOST_COUNT, count);
+        for (int k = 0; k < SfWays; k++) req_pick(NumAgents - 1, REQ_GETS, 1);
+        expect_rcv(2 * SfWays);
+        scan(ln(2200, set));
+        scan_expect(SC_LOST_COUNT, count == 15 ? 15 : count - SfWays);
+
+        // every way UNKNOWN, none held
+        for (int k = 0; k < SfWays; k++) begin
+          inject(1, 1);
+          req(1 + k % (NumAgents - 1), REQ_GETS, ln(2400 + k, set2), 0);
+          poll(RegInjCount, '1, SfWays / 2 + k + 1, 300);
+          cmd(CMD_UNKNOWN, 0, 0, ln(2400 + k, set2));
+          if (k % 2 == 0) cmd(CMD_DROP, 1 + k % (NumAgents - 1), 0, ln(2400 + k, set2));
+        end
+        scan(ln(2400, set2));
+        scan_expect(SC_UNKNOWN_WAYS, SfWays);
+        cmd(CMD_NOTE_REG);
+        script[$].addr = RegRcvCount;
+        req(0, REQ_GETS, ln(2500, set2), 0);
+        expect_query(QM_RECOVERY, 1);
+        expect_rcv(2 * SfWays + 1);
+        scan(ln(2400, set2));
+        scan_expect(SC_UNKNOWN_WAYS, SfWays - 1);
+        scan_expect(SC_LINE_STATE, 1, ln(2500, set2), 0);
+        apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), SfWays / 2 + SfWays);
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+
+      // FAILED OWNERS
+      "failed_owner": begin
+        // Agent 9 owns lines in M (one of them with a damaged state word) and in O, stops
+        // answering and is declared failed through a forward on another line. Then recovery,
+        // eviction and forwards of its lines, and an owner that fails before its COMP_ACK.
+        int         d;
+        int         w;
+        int         z;
+        line_addr_t damaged;
+        line_addr_t fwd_line;
+        line_addr_t getx_line;
+        line_addr_t gets_line;
+        line_addr_t acked;
+        d         = 9;
+        w         = 10;
+        z         = 3;
+        damaged   = ln(2700, 100);
+        fwd_line  = ln(2701, 101);
+        getx_line = ln(2702, 103);
+        gets_line = ln(2703, 104);
+        acked     = ln(2704, 105);
+        apb_w(RegSnpTimeout, 32'd200);
+        inject(1, 1);
+        req(d, REQ_GETX, damaged);
+        poll(RegInjCount, '1, 1, 300);
+        cmd(CMD_UNKNOWN, 0, 0, damaged);
+        req(d, REQ_GETX, fwd_line);
+        req(d, REQ_GETX, getx_line);
+        req(d, REQ_GETX, gets_line);
+        for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, d, int'(REQ_GETX), ln(2800 + k, 102), 1);
+        quiet_point();
+        for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, y, int'(REQ_GETS), ln(2800 + k, 102), 0);
+        quiet_point();
+
+        // declared failed through a forward that is never answered
+        agent_cfg(d, AG_MUTE_SNP, 32'h1F);
+        req(r, REQ_GETS, fwd_line, 0);
+        cmd(CMD_EXPECT_POISON, r, 0, fwd_line, 1);
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+        cmd(CMD_MARK_FAILED, d);
+
+        // (a) UNKNOWN entry with no owner answering, memory poisoned before the read
+        req(y, REQ_GETS, damaged, 0);
+        cmd(CMD_EXPECT_POISON, y, 0, damaged, 1);
+        cmd(CMD_EXPECT_MEM_POISON, 0, 0, damaged);
+        expect_query(QM_REQUEST, 1, damaged);
+        expect_rcv(1);
+
+        // (b) victim whose owner failed, BINV to the sharer only and the line poisoned
+        req(r, REQ_GETS, ln(2900, 102), 0);
+        cmd(CMD_EXPECT_MEM_POISON, 0, 0, '0, 2);
+        cmd(CMD_REQ_BINV, z, int'(REQ_GETS), '0, 0);
+        quiet_point();
+        cmd(CMD_EXPECT_POISON, z, 0, '0, 3);
+
+        // (c) forwards to the failed owner are not sent, memory data comes poisoned
+        req(y, REQ_GETX, getx_line, 0);
+        cmd(CMD_EXPECT_POISON, y, 0, getx_line, 1);
+        cmd(CMD_EXPECT_STATE, y, 0, getx_line, int'(ST_M));
+        req(z, REQ_GETS, gets_line, 0);
+        cmd(CMD_EXPECT_POISON, z, 0, gets_line, 1);
+        cmd(CMD_EXPECT_STATE, z, 0, gets_line, int'(ST_S));
+
+        // (d) requester of dirty forwarded data fails before COMP_ACK and stays owner
+        req(11, REQ_GETX, acked);
+        agent_cfg(w, AG_MUTE_ACK, 1);
+        req(w, REQ_GETX, acked);
+        poll(RegFailedLo, 32'(1) << w, 32'(1) << w, 3000);
+        cmd(CMD_MARK_FAILED, w);
+        req(y, REQ_GETS, acked, 0);
+        cmd(CMD_EXPECT_POISON, y, 0, acked, 1);
+
+        apb_expect(reg_count(ClsTimeout), 2);
+        apb_expect(reg_count(ClsRspDrop), 0);
+        expect_row("gets_em_x", 2);
+        expect_row("getx_em_x", 2);
+        expected_errors = (1 << ClsSfUe) | (1 << ClsTimeout);
+        cmd(CMD_DBG_CHECK);
+      end
+      "binv_late_data": begin
+        // Agent 9 owns every way of a set in M and is declared failed through a COMP_ACK that
+        // never comes. A BINV sent to it 400 cycles before that is answered with dirty data
+        // about 100 cycles after it, within the BINV's own bound, so the tracker takes the data.
+        int         d;
+        line_addr_t held;
+        d    = 9;
+        held = ln(3001, 111);
+        apb_w(RegSnpTimeout, 32'd800);
+        for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, d, int'(REQ_GETX), ln(3100 + k, 110), 1);
+        quiet_point();
+        agent_cfg(d, AG_ACK_DELAY, 60000);
+        cmd(CMD_REQ, d, int'(REQ_GETX), held, 1);
+        cmd(CMD_WAIT_AGENT, d);
+        wait_cycles(400);
+        agent_cfg(d, AG_SNP_DELAY, 680);
+        script[$].line = 8'h08;
+        cmd(CMD_REQ, r, int'(REQ_GETS), ln(3200, 110), 0);
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+        cmd(CMD_KILL, d);
+        cmd(CMD_MARK_FAILED, d);
+        wait_cycles(1500);
+        quiet_point();
+        cmd(CMD_EXPECT_MEM_CLEAN, 0, 0, '0, 2);
+        apb_expect(reg_count(ClsTimeout), 1);
+        apb_expect(reg_count(ClsRspDrop), 0);
+        apb_expect(reg_count(ClsDatDrop), 0);
+        expect_row("binv", 1);
+        expected_errors = 1 << ClsTimeout;
+        cmd(CMD_DBG_CHECK);
+      end
+
+      // FAILED-AGENT MASK
+      "regs_failed": begin
+        int d;
+        d = 9;
+        apb_w(RegSnpTimeout, 32'd200);
+        agent_cfg(d, AG_MUTE_ACK, 1);
+        req(d, REQ_GETS, line);
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+        cmd(CMD_MARK_FAILED, d);
+        apb_w(RegFailedLo, 0, '1, 1);
+        apb_w(RegFailedLo, '1, '1, 1);
+        apb_w(RegFailedHi, '1, '1, 1);
+        apb_expect(RegFailedLo, 32'(1) << d);
+        apb_expect(RegFailedHi, 0);
+        apb_w(RegCntClear, '1);
+        apb_w(RegErrStatus, '1);
+        apb_w(RegErrOverflow, '1);
+        apb_expect(RegFailedLo, 32'(1) << d);
+        wait_cycles(100);
+        apb_expect(RegFailedLo, 32'(1) << d);
+
+        // only a reset clears the mask, and the agent works again after it
+        cmd(CMD_RESET);
+        apb_expect(RegFailedLo, 0);
+        apb_expect(RegFailedHi, 0);
+        req(d, REQ_GETX, ln(3300, 120));
+        req(r, REQ_GETS, ln(3300, 120));
+        expect_row("gets_em_x");
+        cmd(CMD_DBG_CHECK);
+      end
+
+      "reset_recovery": begin
+        // Reset while a recovery tracker's QUERY is open and the scrubber runs, then a request
+        // to the recovered line in the first cycle the fabric may send one.
+        agent_cfg(4, AG_SNP_DELAY, 300);
+        script[$].line = 8'h10;
+        inject(1, 1);
+        req(x, REQ_GETX, ln(3400, 30));
+        poll(RegInjCount, '1, 1, 300);
+        cmd(CMD_UNKNOWN, 0, 0, ln(3400, 30));
+        apb_w(RegScrubInterval, 1);
+        wait_query(ln(3400, 30), 1);
+        cmd(CMD_RESET, 0, 0, ln(3400, 30), 1);
+        quiet_point();
+        expect_query(QM_ALL, 1, ln(3400, 30));
+        expect_rcv(0);
+        apb_expect(RegScrubInterval, 0);
+        expect_row("gets_miss");
+        cmd(CMD_DBG_CHECK);
+      end
+
+      // WRITE AFTER A FAILED WRITE
+      "wr_err_two": begin
+        // The write W1 (owner x writes back from O) fails. W2 (sharer y upgrades, stores and
+        // writes back) must wait for the poisoned rewrite of W1. B responses take 300 cycles.
+        cfg.b_latency = 300;
+        req(x, REQ_GETX, line);
+        req(y, REQ_GETS, line);
+        cmd(CMD_MEM_WR_ERR, 0, 0, line);
+        cmd(CMD_REQ, x, int'(REQ_PUTX), line, 1);
+        cmd(CMD_WAIT_AGENT, x);
+        cmd(CMD_REQ, y, int'(REQ_UPG), line, 1);
+        cmd(CMD_WAIT_AGENT, y);
+        cmd(CMD_REQ, y, int'(REQ_PUTX), line, 1);
+        cmd(CMD_WAIT_AGENT, y);
+        quiet_point();
+        cmd(CMD_WRITE_ORDER, 0, 0, line);
+        cmd(CMD_EXPECT_MEM_CLEAN, 0, 0, line);
+        req(r, REQ_GETS, line, 0);
+        cmd(CMD_EXPECT_POISON, r, 0, line, 0);
+        apb_expect(reg_count(ClsAxiWr), 1);
+        expect_row("putx_o_r");
+        expect_row("upg_s_exact");
+        expect_row("putx_em_r");
+        expected_errors = 1 << ClsAxiWr;
+        cmd(CMD_DBG_CHECK);
+      end
+
+      // SCRUB-STARTED RECOVERY MEETING A REQUEST
+      "scrub_meet": begin
+        // Agent 4 answers QUERY 300 cycles late, so each recovery is still open when the other
+        // side reaches the line. First the request's QUERY is open when the scrubber finds the
+        // way, then the recovery tracker's QUERY is open when the request arrives.
+        line_addr_t first;
+        line_addr_t second;
+        first  = ln(2600, 5);
+        second = ln(2601, 200);
+        agent_cfg(4, AG_SNP_DELAY, 300);
+        script[$].line = 8'h10;
+        inject(1, 1);
+        req(x, REQ_GETX, first);
+        poll(RegInjCount, '1, 1, 300);
+        cmd(CMD_UNKNOWN, 0, 0, first);
+        inject(1, 1);
+        req(x, REQ_GETX, second);
+        poll(RegInjCount, '1, 2, 300);
+        cmd(CMD_UNKNOWN, 0, 0, second);
+
+        cmd(CMD_REQ, r, int'(REQ_GETS), first, 0);
+        wait_query(first, 1);
+        apb_w(RegScrubInterval, 1);
+        wait_cycles(60);
+        apb_w(RegScrubInterval, 0);
+        quiet_point();
+        expect_query(QM_REQUEST, 1, first);
+        expect_query(QM_RECOVERY, 0, first);
+        expect_rcv(1);
+
+        apb_w(RegScrubInterval, 1);
+        wait_query(second, 1, 4000);
+        apb_w(RegScrubInterval, 0);
+        cmd(CMD_REQ, y, int'(REQ_GETS), second, 0);
+        quiet_point();
+        expect_query(QM_RECOVERY, 1, second);
+        expect_query(QM_ALL, 1, second);
+        expect_rcv(2);
+        scan(first);
+        scan_expect(SC_LINE_STATE, 2, first, x);
+        scan(second);
+        scan_expect(SC_LINE_STATE, 2, second, x);
+        expect_ue_count(2);
+        expect_row("gets_em_x", 2);
+        expected_errors = 1 << ClsSfUe;
+        cmd(CMD_DBG_CHECK);
+      end
+
       "smoke", "random", "random_bp", "random_init", "hot_lines", "set_conflict", "reset_mid",
       "reset_first_access": begin
         for (int a = 0; a < NumAgents; a++) agents[a].directed = 0;
@@ -1141,7 +1730,11 @@ class wf_tb_env;
         cmd(CMD_TPUT_COMPARE);
         cmd(CMD_QUIET);
         apb_cmd(CMD_APB_MIN, RegInjCount, 0, '1, '1, 0, 1);
-        if (cfg.inj_check_period) apb_cmd(CMD_APB_MIN, RegInjCount, 0, '1, '1, 0, 2);
+        if (cfg.inj_check_period) begin
+          cmd(CMD_NOTE_REG);
+          script[$].addr = RegInjCount;
+          cmd(CMD_INJ_PERIOD_CHECK);
+        end
         apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 1);
         cmd(CMD_NOTE_REG);
         script[$].addr = RegInjCount;
@@ -1287,13 +1880,13 @@ class wf_tb_env;
                      c.agent,
                      c.line,
                      agents[c.agent].copies[c.line].poison,
-                     c.value
+                     c.value[0]
                      ));
         end
         CMD_APB_WRITE: apb.write(c.addr, c.data, c.strb, c.err);
         CMD_APB_READ: apb.read_check(c.addr, c.data, c.mask, c.err, 3'(c.value));
         CMD_APB_IDLE: if (!apb.idle()) return;
-        CMD_APB_MIN, CMD_NOTE_REG, CMD_POLL: begin
+        CMD_APB_MIN, CMD_NOTE_REG, CMD_POLL, CMD_APB_EXPECT: begin
           if (!poll_issued) begin
             if (poll_count == 0) poll_start = now;
             apb.read(c.addr);
@@ -1311,6 +1904,14 @@ class wf_tb_env;
                      "register %h reads %0d, expected at least %0d", c.addr, apb.rdata, c.data));
           if (c.kind == CMD_NOTE_REG)
             notes.push_back($sformatf("register %h reads %h", c.addr, apb.rdata));
+          if (c.kind == CMD_APB_EXPECT)
+            check((apb.rdata & c.mask) == c.data, $sformatf(
+                  "register %h reads %0d under mask %h, expected %0d",
+                  c.addr,
+                  apb.rdata & c.mask,
+                  c.mask,
+                  c.data
+                  ));
           if (c.kind == CMD_POLL && (apb.rdata & c.mask) != c.data) begin
             poll_count++;
             if (now - poll_start < c.value) return;
@@ -1378,6 +1979,93 @@ class wf_tb_env;
                      agent_state_e'(c.value)
                      ));
         end
+        CMD_SCAN: if (!scan_step(set_of(c.line))) return;
+        CMD_SCAN_EXPECT: scan_check(c);
+        CMD_WAIT_QUERY: begin
+          if (wait_start < 0) wait_start = now;
+          if (query_count(QM_ALL, c.line) < c.value) begin
+            if (now - wait_start < c.op) return;
+            tb_error(now, $sformatf(
+                     "no QUERY number %0d for line %h within %0d cycles", c.value, c.line, c.op));
+          end
+          wait_start = -1;
+        end
+        CMD_EXPECT_QUERY: begin
+          query_mode_e mode;
+          mode = query_mode_e'(c.op);
+          check(query_count(mode, c.line) == c.value, $sformatf(
+                "%0d QUERY flits (%s) for line %h, expected %0d",
+                query_count(
+                    mode, c.line
+                ),
+                mode.name(),
+                c.line,
+                c.value
+                ));
+        end
+        CMD_REQ_PICK: begin
+          bit found;
+          found = 0;
+          foreach (cand_lines[k])
+          if (!found && !picked.exists(
+                  cand_lines[k]
+              ) && (ref_line_unknown(
+                  longint'(cand_lines[k])
+              ) != 0) == c.value[0] && !agents[c.agent].busy.exists(
+                  cand_lines[k]
+              )) begin
+            found = 1;
+            chosen_line = cand_lines[k];
+          end
+          if (!found)
+            tb_error(now, $sformatf("no %s line left to pick", c.value[0] ? "lost" : "kept"));
+          else begin
+            picked[longint'(chosen_line)] = 1;
+            notes.push_back($sformatf(
+                            "agent %0d op %0d to %s line %h",
+                            c.agent,
+                            c.op,
+                            c.value[0] ? "lost" : "kept",
+                            chosen_line
+                            ));
+            if (!agents[c.agent].issue_raw(3'(c.op), chosen_line, 0, 1))
+              tb_error(now, $sformatf("script request of agent %0d refused", c.agent));
+          end
+        end
+        CMD_REQ_BINV: begin
+          chosen_line = mon.last_binv_line;
+          if (!mon.last_binv_valid) tb_error(now, "no back-invalidation seen");
+          else if (!agents[c.agent].issue_raw(3'(c.op), chosen_line, 0, c.value != 0))
+            tb_error(now, $sformatf("script request of agent %0d refused", c.agent));
+        end
+        CMD_REQ_WAY: begin
+          chosen_line = lines.make(longint'(scan_tag[c.value][TagW-1:0]), set_of(c.line));
+          if (!scan_tag[c.value][28] || scan_tag[c.value][29])
+            tb_error(now, $sformatf("way %0d of the last scan holds no tag", c.value));
+          else if (!agents[c.agent].issue_raw(3'(c.op), chosen_line, 0, 0))
+            tb_error(now, $sformatf("script request of agent %0d refused", c.agent));
+        end
+        CMD_STORE: begin
+          if (c.value[1]) c.line = chosen_line;
+          agents[c.agent].store(c.line);
+        end
+        CMD_KILL: agents[c.agent].die();
+        CMD_EXPECT_MEM_CLEAN: begin
+          if (c.value[1]) c.line = mon.last_binv_line;
+          if (c.value[2]) c.line = chosen_line;
+          check(mem.content.exists(c.line) && !(mem.poisoned.exists(c.line
+                ) && mem.poisoned[c.line]), $sformatf(
+                "memory holds line %h written without poison", c.line));
+        end
+        CMD_WRITE_ORDER: write_order_check(c.line);
+        CMD_RESET: begin
+          reset_request   = 1;
+          first_req_valid = c.value[0];
+          first_req_line  = c.line;
+          void'(script.pop_front());
+          return;
+        end
+        CMD_INJ_PERIOD_CHECK: inj_period_check();
         CMD_LATENCY_AR: check_latency("filter miss to ARVALID", mon.last_req_ar);
         CMD_LATENCY_SNP: check_latency("filter hit to SNP", mon.last_req_snp);
         CMD_REGS: begin
@@ -1468,6 +2156,217 @@ class wf_tb_env;
     endcase
   endfunction
 
+  // DIRECTED CHECKS
+  function void check(bit ok, string what);
+    if (!ok) begin
+      tb_error(now, what);
+      return;
+    end
+    checks_passed++;
+    notes.push_back({"ok: ", what});
+  endfunction
+
+  function int query_count(query_mode_e mode, line_addr_t line);
+    int n;
+    n = 0;
+    foreach (queries[k]) begin
+      bit rcv;
+      rcv = queries[k].idx >= RcvTrkBase && queries[k].idx < NumTrk;
+      if (line != '0 && queries[k].line != line) continue;
+      if (mode == QM_RECOVERY && !rcv) continue;
+      if (mode == QM_REQUEST && rcv) continue;
+      n++;
+    end
+    return n;
+  endfunction
+
+  // Reads every way of one set through the debug window.
+  function bit scan_step(int set);
+    case (scan_phase)
+      0: begin
+        scan_way   = 0;
+        scan_phase = 1;
+        return 0;
+      end
+      1: begin
+        if (scan_way == SfWays) begin
+          scan_phase = 0;
+          scan_note(set);
+          return 1;
+        end
+        apb.write(RegDbgCtrl, 32'h8000_0000 | (32'(scan_way) << 16) | 32'(set));
+        apb.read(RegDbgCtrl);
+        scan_polls = 0;
+        scan_phase = 2;
+        return 0;
+      end
+      2: begin
+        if (!apb.idle()) return 0;
+        if (apb.rdata[29] || !apb.rdata[30]) begin
+          scan_polls++;
+          if (scan_polls > 100) begin
+            tb_error(now, $sformatf("debug read of set %0d way %0d never completed", set, scan_way
+                     ));
+            scan_phase = 0;
+            return 1;
+          end
+          apb.read(RegDbgCtrl);
+          return 0;
+        end
+        apb.read(RegDbgTag);
+        apb.read(RegDbgState);
+        scan_phase = 3;
+        return 0;
+      end
+      default: begin
+        if (!apb.idle()) return 0;
+        scan_tag[scan_way]   = apb.results[int'(RegDbgTag)];
+        scan_state[scan_way] = apb.results[int'(RegDbgState)];
+        scan_way++;
+        scan_phase = 1;
+        return 0;
+      end
+    endcase
+  endfunction
+
+  function int scan_lost_ways();
+    int n;
+    n = 0;
+    for (int w = 0; w < SfWays; w++) if (scan_tag[w][28] && scan_tag[w][29]) n++;
+    return n;
+  endfunction
+
+  function int scan_unknown_ways();
+    int n;
+    n = 0;
+    for (int w = 0; w < SfWays; w++)
+    if (scan_tag[w][28] && !scan_tag[w][29] && scan_state[w][1:0] == 2'd3) n++;
+    return n;
+  endfunction
+
+  function int scan_way_of(line_addr_t line);
+    for (int w = 0; w < SfWays; w++)
+    if (scan_tag[w][28] && !scan_tag[w][29] && scan_tag[w][TagW-1:0] == local_tag(line_local(line)))
+      return w;
+    return -1;
+  endfunction
+
+  function void scan_note(int set);
+    string ways;
+    ways = "";
+    for (int w = 0; w < SfWays; w++)
+    ways = {
+      ways,
+      !scan_tag[w][28] ? " -" : scan_tag[w][29] ? " LOST" : $sformatf(
+          " %s",
+          scan_state[w][1:0] == 2'd3 ? "UNKNOWN" : scan_state[w][1:0] == 2'd2 ? "O" :
+                    scan_state[w][1:0] == 2'd1 ? "EM" : "S"
+      )
+    };
+    notes.push_back($sformatf(
+                    "set %0d ways:%s, lost-line count %0d", set, ways, scan_state[0][19:16]));
+    for (int w = 1; w < SfWays; w++)
+    if (scan_state[w][19:16] != scan_state[0][19:16])
+      tb_error(now, $sformatf(
+               "set %0d way %0d reports lost-line count %0d, way 0 reports %0d",
+               set,
+               w,
+               scan_state[w][19:16],
+               scan_state[0][19:16]
+               ));
+  endfunction
+
+  function void scan_check(cmd_t c);
+    int w;
+    case (scan_field_e'(c.op))
+      SC_LOST_WAYS:
+      check(scan_lost_ways() == c.value, $sformatf(
+            "%0d LOST ways, expected %0d", scan_lost_ways(), c.value));
+      SC_LOST_COUNT:
+      check(int'(scan_state[0][19:16]) == c.value, $sformatf(
+            "lost-line count %0d, expected %0d", scan_state[0][19:16], c.value));
+      SC_UNKNOWN_WAYS:
+      check(scan_unknown_ways() == c.value, $sformatf(
+            "%0d UNKNOWN ways, expected %0d", scan_unknown_ways(), c.value));
+      SC_LINE_PRESENT: begin
+        w = scan_way_of(c.line);
+        check((w >= 0 && scan_state[w][1:0] != 2'd3) == c.value[0], $sformatf(
+              "line %h %s a readable entry (way %0d)", c.line, c.value[0] ? "has" : "has no", w));
+      end
+      SC_LINE_UNKNOWN: begin
+        w = scan_way_of(c.line);
+        check((w >= 0 && scan_state[w][1:0] == 2'd3) == c.value[0], $sformatf(
+              "line %h %s UNKNOWN (way %0d)", c.line, c.value[0] ? "is" : "is not", w));
+      end
+      default: begin
+        w = scan_way_of(c.line);
+        check(
+            w >= 0 && int'(scan_state[w][1:0]) == c.value &&
+              (c.value == 0 || int'(scan_state[w][13:8]) == c.agent),
+            $sformatf(
+            "line %h entry in state %0d owner %0d (way %0d), expected state %0d owner %0d",
+            c.line,
+            w < 0 ? -1 : int'(scan_state[w][1:0]),
+            w < 0 ? -1 : int'(scan_state[w][13:8]),
+            w,
+            c.value,
+            c.agent
+            ));
+      end
+    endcase
+  endfunction
+
+  // The first write of the line fails, its poisoned rewrite follows, and the next write is
+  // issued only after the rewrite's B response.
+  function void write_order_check(line_addr_t line);
+    wf_tb_memory::write_rec_t w[$];
+    foreach (mem.write_log[k]) if (mem.write_log[k].line == line) w.push_back(mem.write_log[k]);
+    foreach (w[k])
+    notes.push_back($sformatf(
+                    "write %0d of line %h: AW cycle %0d, B cycle %0d, error %0d, poison %0d",
+                    k,
+                    line,
+                    w[k].aw_cycle,
+                    w[k].b_cycle,
+                    w[k].error,
+                    w[k].poison
+                    ));
+    if (w.size() != 3) begin
+      tb_error(now, $sformatf("line %h written %0d times, expected 3", line, w.size()));
+      return;
+    end
+    check(w[0].error && !w[1].error && w[1].poison && !w[2].error && !w[2].poison, $sformatf(
+          "line %h written as failed write, poisoned rewrite, good write", line));
+    check(w[2].aw_cycle > w[1].b_cycle && w[1].b_cycle >= 0, $sformatf(
+          "second write of line %h issued at cycle %0d, after the rewrite's B at cycle %0d",
+          line,
+          w[2].aw_cycle,
+          w[1].b_cycle
+          ));
+  endfunction
+
+  // Repeat mode counts filter row writes. Every request looks its set up once and writes it,
+  // and a recovery adds at most two writes (the rebuild and the replay), so the injections
+  // applied while armed lie between reqs / PERIOD and (reqs + 2 * queries) / PERIOD, widened
+  // by two for the partial periods at either end and the rewrite of INJ_CTRL halfway.
+  function void inj_period_check();
+    int unsigned period;
+    int unsigned low;
+    int unsigned high;
+    period = cfg.inj_period < 3 ? 3 : cfg.inj_period;
+    low = inj_reqs / period;
+    low = low > 2 ? low - 2 : 0;
+    high = (inj_reqs + 2 * inj_queries + period - 1) / period + 2;
+    notes.push_back($sformatf(
+                    "while armed: %0d requests, %0d QUERY broadcasts, %0d injections applied",
+                    inj_reqs,
+                    inj_queries,
+                    apb.rdata
+                    ));
+    check(apb.rdata >= low && apb.rdata <= high, $sformatf(
+          "INJ_COUNT %0d within %0d to %0d for PERIOD %0d", apb.rdata, low, high, cfg.inj_period));
+  endfunction
+
   function void check_regs();
     logic [31:0] hwcfg;
     logic [31:0] expected_hwcfg;
@@ -1480,6 +2379,7 @@ class wf_tb_env;
                     apb.results['h144],
                     apb.results['h148]
                     ));
+    notes.push_back($sformatf("directed checks passed: %0d", checks_passed));
     foreach (RegReads[k])
     if (!apb.results.exists(RegReads[k]) || apb.errors[RegReads[k]])
       tb_error(now, $sformatf("APB read of %h failed", RegReads[k]));
@@ -1551,6 +2451,11 @@ class wf_tb_env;
     if (cfg.test == "reset_first_access") apb.write(RegSnpTimeout, 32'h0000_0777);
     apb.read('0);
     apb.read('0);
+    if (first_req_valid) begin
+      first_req_valid = 0;
+      void'(agents[0].issue(REQ_GETS, first_req_line, 1, 0));
+      urgent_pending = 1;
+    end
     if (reset_done_mid) begin
       line_addr_t line;
       line = lines.pick(rng);
@@ -1558,6 +2463,34 @@ class wf_tb_env;
       urgent_pending  = 1;
       traffic_started = 0;
     end
+  endfunction
+
+  // QUERY FLITS AND INJECTION WINDOW
+  function void watch_recovery(const ref dut_out_t o);
+    if (o.snp_valid && o.snp.op == SNP_QUERY) begin
+      logic [63:0] need;
+      need = '0;
+      for (int a = 0; a < NumAgents; a++)
+      if (!expected_failed[a] && !agents[a].dead) need[a] = 1'b1;
+      queries.push_back('{cycle: now, line: o.snp.addr, idx: int'(o.snp.htag.idx),
+                        dest: longint'(o.snp.dest)});
+      if (inj_armed) inj_queries++;
+      if ((64'(o.snp.dest) & need) != need)
+        tb_error(now, $sformatf(
+                 "QUERY for line %h to %h leaves out agents that have not failed (%h)",
+                 o.snp.addr,
+                 o.snp.dest,
+                 need
+                 ));
+      if (cfg.verbose)
+        $display(
+            "%0d: QUERY line %h home index %0d dest %h", now, o.snp.addr, o.snp.htag.idx, o.snp.dest
+        );
+    end
+    if (drv.req_valid && inj_armed) inj_reqs++;
+    if (drv.psel && drv.penable && drv.pwrite && o.pready === 1'b1 &&
+        drv.paddr[11:2] == RegInjCtrl[11:2] && drv.pstrb[0])
+      inj_armed = drv.pwdata[4];
   endfunction
 
   // ONE CLOCK
@@ -1594,6 +2527,7 @@ class wf_tb_env;
         o.wvalid;
     mon.outputs(o);
     mon.inputs(drv);
+    watch_recovery(o);
     fabric.from_home(o);
     mem.sample(o, drv);
     apb.sample(o);
@@ -1621,6 +2555,15 @@ class wf_tb_env;
     apb.drive(n);
 
     if (now % 64 == 0) foreach (agents[a]) agents[a].check_age(cfg.watchdog);
+    if (reset_request) begin
+      reset_request = 0;
+      notes.push_back($sformatf("reset at cycle %0d", now));
+      reset_all();
+      expected_failed = '0;
+      n = idle_inputs();
+      n.rst_n = 1'b0;
+      phase = PH_RESET;
+    end
     if (cfg.reset_at != 0 && !reset_done_mid && now >= cfg.reset_at) begin
       reset_done_mid = 1;
       notes.push_back($sformatf("reset at cycle %0d with %0d requests open", now, ref_open()));
