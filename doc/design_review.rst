@@ -75,7 +75,9 @@ Findings
      - performance
      - One SECDED-protected parity word per set rebuilds a single lost tag; LOST only when two
        ways of a set lose their tags.
-     - pipeline unit test (tag-word rebuild); ``top_ue_tag_one``; ``make perf`` (``perf_large_err_rate``)
+     - pipeline unit test (tag-word rebuild); ``top_ue_tag_one``; ``top_ue_tag_two``,
+       ``top_lost_pair`` and ``top_lost_reuse`` (LOST ways recovered and reused, both builds);
+       ``make perf`` (``perf_large_err_rate``)
    * - 9
      - A misrouted PUTX answered WB_STALE made the owner drop dirty data that its real home later
        read stale.
@@ -114,7 +116,7 @@ Findings
      - data corruption
      - A failed agent counts as timed out wherever it is the owner of a BINV, and a recovery in
        which no agent reports ownership while any agent is failed writes the line poisoned.
-     - not built yet; no test yet
+     - ``top_failed_owner``, ``top_large_failed_owner``
    * - 14
      - A requester fails after its DAT was sent and before its COMP_ACK; the completion-wait entry
        never frees, later requests to the line fill the wait queue and stall every agent.
@@ -136,7 +138,7 @@ Findings
      - data corruption
      - A write is not issued while an older write of the same line waits for its B response or
        its poisoned rewrite.
-     - ``top_axi_wr_err``; the two-write case has no top-level test yet
+     - ``top_axi_wr_err``; ``top_wr_err_two`` (two writes of one line)
    * - 17
      - A reset in mid-traffic with reads outstanding: stale R beats for an old ARID complete a new
        request of the same tracker after the sweep.
@@ -182,14 +184,16 @@ Findings
      - data corruption
      - COMP_ACK is timed out. Poisoning memory when the unacknowledged completion carried
        ownership is not built yet.
-     - ``make model`` (message model, failure run); ``top_timeout_comp_ack`` covers the timeout only
+     - ``make model`` (message model, failure run); ``top_timeout_comp_ack`` (timeout);
+       ``top_failed_owner`` (dirty forwarded data, then a read returns poison)
    * - 24
      - Message model: an agent answers a BINV with dirty data and is then declared failed on another
        line; the home drops its answer, so the dirty data is lost.
      - data loss, contained
      - None yet. The BINV then times out and the line is written poisoned, so no stale data is
        read. Taking answers that a tracker still waits for would keep the data.
-     - ``top_timeout_binv`` (poison path)
+     - ``top_timeout_binv`` (BINV timeout); ``top_binv_late_data``,
+       ``top_large_binv_late_data`` (late BINV data written)
    * - 25
      - Message model: an E line with a PUTX outstanding is downgraded by FWD_S, the entry turns
        UNKNOWN, and the rebuild lists the agent as a sharer; its PUTX then gets WB_STALE while it
@@ -203,4 +207,4 @@ Findings
        all LOST stalls every miss without holders.
      - hang
      - None yet; listed as a known issue.
-     - ``make model`` avoids it with a second way; no test yet
+     - ``make model`` avoids it with a second way; ``top_all_lost``, ``top_large_all_lost``
