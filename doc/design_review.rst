@@ -182,16 +182,17 @@ Findings
      - Message model: a requester that received dirty forwarded data fails before COMP_ACK; memory
        is stale and unpoisoned, and a later read of the line gets stale data.
      - data corruption
-     - COMP_ACK is timed out. Poisoning memory when the unacknowledged completion carried
-       ownership is not built yet.
+     - COMP_ACK is timed out and the agent declared failed. It stays listed as owner, so the
+       failed-owner rules of row 13 poison the line at its next forward, eviction or recovery.
      - ``make model`` (message model, failure run); ``top_timeout_comp_ack`` (timeout);
        ``top_failed_owner`` (dirty forwarded data, then a read returns poison)
    * - 24
      - Message model: an agent answers a BINV with dirty data and is then declared failed on another
        line; the home drops its answer, so the dirty data is lost.
      - data loss, contained
-     - None yet. The BINV then times out and the line is written poisoned, so no stale data is
-       read. Taking answers that a tracker still waits for would keep the data.
+     - A tracker still waiting for an answer takes it even from an agent declared failed after
+       the snoop left, so the dirty data is written. Other responses from failed agents are
+       dropped.
      - ``top_timeout_binv`` (BINV timeout); ``top_binv_late_data``,
        ``top_large_binv_late_data`` (late BINV data written)
    * - 25
@@ -206,5 +207,8 @@ Findings
      - Message model: a LOST way whose line has no holders is never reclaimed; a set whose ways are
        all LOST stalls every miss without holders.
      - hang
-     - None yet; listed as a known issue.
-     - ``make model`` avoids it with a second way; ``top_all_lost``, ``top_large_all_lost``
+     - The parity word carries a saturating lost-line count. An allocation may reuse a LOST way
+       that nobody holds, without a snoop, and the count goes up by one, so a set never stops
+       allocating because of lost tags.
+     - ``make model`` (both models); ``top_all_lost``, ``top_large_all_lost``, ``top_lost_reuse``,
+       ``top_large_lost_reuse``
