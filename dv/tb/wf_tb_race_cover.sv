@@ -1,0 +1,509 @@
+// Race-cycle counters bound into the home node, with a check of the counters a test names.
+module wf_tb_race_cover
+  import wf_cfg_pkg::*;
+  import wf_pkg::*;
+(
+    input logic                                    clk_i,
+    input logic                                    rst_ni,
+    // requests and snoops
+    input logic                                    req_valid_i,
+    input req_flit_t                               req_i,
+    input logic                                    snp_valid_i,
+    input snp_flit_t                               snp_i,
+    input logic        [RspInLanes-1:0]            rsp_in_valid_i,
+    input rsp_in_flit_t [RspInLanes-1:0]           rsp_in_i,
+    input logic                                    rsp_out_valid_i,
+    input rsp_out_flit_t                           rsp_out_i,
+    input agent_mask_t                             failed_mask_i,
+    input logic        [15:0]                      timeout_cycles_i,
+    input logic                                    agent_fail_valid_i,
+    input agent_t                                  agent_fail_i,
+    // allocation, releases and moves
+    input trk_mask_t                               gen_free_i,
+    input logic                                    alloc_valid_i,
+    input alloc_kind_e                             alloc_kind_i,
+    input trk_t                                    alloc_trk_i,
+    input req_flit_t                               alloc_req_i,
+    input way_t                                    alloc_way_i,
+    input logic                                    alloc_way_valid_i,
+    input logic                                    rel_valid_i,
+    input home_idx_t                               rel_idx_i,
+    input logic        [NumHomeIdx-1:0]            rel_fast_i,
+    input logic        [1:0]                       move_valid_i,
+    input trk_t        [1:0]                       move_trk_i,
+    input logic        [1:0][CwW-1:0]              move_cw_i,
+    // pipeline
+    input logic                                    new_op_valid_i,
+    input sf_op_t                                  new_op_i,
+    input logic                                    rpl_valid_i,
+    input sf_op_t                                  rpl_op_i,
+    input logic                                    res_valid_i,
+    input sf_result_t                              res_i,
+    input logic                                    sf_write_i,
+    // class FIFO heads and wait queue
+    input logic        [NumReqClasses-1:0]         head_valid_i,
+    input req_flit_t   [NumReqClasses-1:0]         head_i,
+    input logic        [WaitDepth-1:0]             wq_valid_i,
+    input logic        [WaitDepth-1:0]             wq_holding_i,
+    input req_flit_t   [WaitDepth-1:0]             wq_req_i,
+    input set_t        [WaitDepth-1:0]             wq_set_i,
+    input logic        [WaitDepth-1:0]             wq_way_valid_i
+);
+
+  // COUNTERS
+  typedef enum int {
+    // hazard CAM, wait queue and hand-off
+    CntHeadOnRelease,
+    CntHandoff,
+    CntWaiterHoldsLine,
+    CntWaiterHoldsBinvLine,
+    CntHandoffFromBinv,
+    CntHandoffTracker,
+    CntHoldingWaiterTakes,
+    CntReqBehindHoldingWaiter,
+    CntWaitQueueFull,
+    // victims
+    CntVictimCamSameCycle,
+    CntVictimEntrance,
+    CntVictimRacePark,
+    CntVictimParkAfterBinv,
+    CntVictimParkWithWaiter,
+    CntVictimBesideTracker,
+    CntVictimBesideCw,
+    CntVictimBesideWaiter,
+    CntVictimBesideHoldingWaiter,
+    // sets and back-invalidation trackers
+    CntSentBackWithWaiter,
+    CntSetAllHeld,
+    CntSetAllHeldOnRetire,
+    CntBinvWaitPoolFull,
+    CntBinvFromGeneral,
+    // bypass
+    CntBypassW,
+    CntBypassLast,
+    // protocol races
+    CntGetxGetxM,
+    CntUpgLost,
+    CntUpgLostCoarse,
+    CntPutxCrossFwdS,
+    CntPutxCrossFwdX,
+    CntPutxCrossBinv,
+    CntPutxRebuildFwdS,
+    CntPutxRebuildFwdX,
+    CntFailBeforeAckFwd,
+    CntBinvDataAfterOtherFail,
+    NumCounters
+  } counter_e;
+
+  localparam string Names[NumCounters] = '{
+      "head_on_release",
+      "handoff",
+      "waiter_holds_line",
+      "waiter_holds_binv_line",
+      "handoff_from_binv",
+      "handoff_tracker",
+      "holding_waiter_takes",
+      "req_behind_holding_waiter",
+      "wait_queue_full",
+      "victim_cam_same_cycle",
+      "victim_entrance",
+      "victim_race_park",
+      "victim_park_after_binv",
+      "victim_park_with_waiter",
+      "victim_beside_tracker",
+      "victim_beside_cw",
+      "victim_beside_waiter",
+      "victim_beside_holding_waiter",
+      "sent_back_with_waiter",
+      "set_all_held",
+      "set_all_held_on_retire",
+      "binv_wait_pool_full",
+      "binv_from_general",
+      "bypass_w",
+      "bypass_last",
+      "getx_getx_m",
+      "upg_lost",
+      "upg_lost_coarse",
+      "putx_cross_fwd_s",
+      "putx_cross_fwd_x",
+      "putx_cross_binv",
+      "putx_rebuild_fwd_s",
+      "putx_rebuild_fwd_x",
+      "fail_before_ack_fwd",
+      "binv_data_after_other_fail"
+  };
+
+  // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
+  // op that finds no way.
+  localparam int unsigned PipeWindow = 3;
+
+  longint unsigned count[NumCounters];
+  longint          cycle;
+
+  // HOME INDEX MODEL
+  // Line and way of every tracker and completion-wait entry, kept from the unit ports.
+  local_addr_t     idx_line     [NumHomeIdx];
+  bit              idx_held     [NumHomeIdx];
+  bit              idx_way_valid[NumHomeIdx];
+  bit              idx_binv     [NumHomeIdx];
+
+  // LINE HISTORY
+  // Cycle of the last read request of an agent to a line, and of the last snoop that took or
+  // downgraded its copy, keyed by {agent, line}.
+  typedef struct {
+    longint read;
+    longint putx;
+    longint fwd_s;
+    longint fwd_x;
+    longint inv;
+    longint binv;
+    bit     inv_coarse;
+  } line_history_t;
+
+  localparam line_history_t NoHistory = '{read: -1, putx: -1, fwd_s: -1, fwd_x: -1, inv: -1, binv: -1,
+                                          inv_coarse: 0};
+
+  line_history_t   history      [longint];
+  longint          last_release [SfSets];  // by set
+  bit              owned_fwd    [NumAgents];  // COMP with forwarded ownership, COMP_ACK not seen
+  longint          failed_at    [NumAgents];
+  longint          binv_sent    [NumAgents][NumHomeIdx];
+  bit              binv_hold    [NumHomeIdx];  // released BINV line, no tracker for its waiter
+  local_addr_t     binv_hold_line[NumHomeIdx];
+
+  // PREVIOUS RESULTS
+  logic            res_valid_q;
+  logic            res_valid_qq;
+  set_t            res_set_q;
+  set_t            res_set_qq;
+  logic            write_q;
+  logic            write_qq;
+
+  function automatic longint key(int agent, local_addr_t line);
+    return (longint'(agent) << LocalW) | longint'(line);
+  endfunction
+
+  function automatic line_history_t lookup(longint k);
+    if (history.exists(k)) return history[k];
+    return NoHistory;
+  endfunction
+
+  function automatic bit line_queued(local_addr_t line);
+    for (int w = 0; w < WaitDepth; w++) begin
+      if (wq_valid_i[w] && line_local(wq_req_i[w].addr) == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic bit line_resident_held(local_addr_t line);
+    for (int s = 0; s < NumHomeIdx; s++) begin
+      if (idx_held[s] && idx_way_valid[s] && idx_line[s] == line) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ONE CYCLE
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      logic        [NumHomeIdx-1:0] released;
+      local_addr_t                  line;
+      longint                       k;
+      line_history_t                h;
+      cycle++;
+
+      released = rel_fast_i;
+      if (rel_valid_i) released[rel_idx_i] = 1'b1;
+
+      // RETIREMENT MEETS A REQUEST AT THE HEAD
+      for (int s = 0; s < NumHomeIdx; s++) begin
+        if (released[s] && idx_held[s]) begin
+          last_release[local_set(idx_line[s])] = cycle;
+          for (int c = 0; c < NumReqClasses; c++) begin
+            if (head_valid_i[c] && line_local(head_i[c].addr) == idx_line[s] &&
+                !line_queued(idx_line[s]))
+              count[CntHeadOnRelease]++;
+          end
+        end
+      end
+
+      // HAND-OFF
+      if (rel_valid_i && alloc_valid_i) count[CntHandoff]++;
+      if (|(wq_valid_i & wq_holding_i)) count[CntWaiterHoldsLine]++;
+      for (int s = 0; s < NumHomeIdx; s++) begin
+        if (binv_hold[s]) begin
+          for (int w = 0; w < WaitDepth; w++) begin
+            if (wq_valid_i[w] && wq_holding_i[w] &&
+                line_local(wq_req_i[w].addr) == binv_hold_line[s])
+              count[CntWaiterHoldsBinvLine]++;
+          end
+          binv_hold[s] = 0;
+        end
+      end
+      if (rel_valid_i && !alloc_valid_i && idx_binv[rel_idx_i]) begin
+        binv_hold[rel_idx_i]      = 1;
+        binv_hold_line[rel_idx_i] = idx_line[rel_idx_i];
+      end
+      if (rel_valid_i && alloc_valid_i && idx_binv[rel_idx_i]) count[CntHandoffFromBinv]++;
+      if (alloc_valid_i && alloc_kind_i == ALLOC_HANDOFF && alloc_trk_i == trk_t'(HoffTrkBase))
+        count[CntHandoffTracker]++;
+      if (!rel_valid_i && alloc_valid_i && alloc_kind_i == ALLOC_HANDOFF)
+        count[CntHoldingWaiterTakes]++;
+      for (int c = 0; c < NumReqClasses; c++) begin
+        for (int w = 0; w < WaitDepth; w++) begin
+          if (head_valid_i[c] && wq_valid_i[w] && wq_holding_i[w] &&
+              line_local(wq_req_i[w].addr) == line_local(head_i[c].addr))
+            count[CntReqBehindHoldingWaiter]++;
+        end
+      end
+      if (&wq_valid_i) count[CntWaitQueueFull]++;
+
+      // VICTIMS
+      if (res_valid_i && res_i.binv_valid) begin
+        if (alloc_valid_i && alloc_kind_i == ALLOC_NEW &&
+            line_local(alloc_req_i.addr) == res_i.binv_addr)
+          count[CntVictimCamSameCycle]++;
+        if ((new_op_valid_i && new_op_i.addr == res_i.binv_addr) ||
+            (rpl_valid_i && rpl_op_i.addr == res_i.binv_addr))
+          count[CntVictimEntrance]++;
+        for (int s = 0; s < NumHomeIdx; s++) begin
+          if (idx_held[s] && idx_way_valid[s] && !idx_binv[s] &&
+              local_set(idx_line[s]) == res_i.set && s != int'(res_i.trk)) begin
+            if (s < NumTrk) count[CntVictimBesideTracker]++;
+            else count[CntVictimBesideCw]++;
+          end
+        end
+        for (int w = 0; w < WaitDepth; w++) begin
+          line = line_local(wq_req_i[w].addr);
+          if (wq_valid_i[w] && wq_holding_i[w] && wq_way_valid_i[w] && wq_set_i[w] == res_i.set)
+            count[CntVictimBesideHoldingWaiter]++;
+          if (wq_valid_i[w] && !wq_holding_i[w] && local_set(line) == res_i.set &&
+              line_resident_held(line))
+            count[CntVictimBesideWaiter]++;
+        end
+      end
+      if (res_valid_i && res_i.outcome == RES_WAIT_VICTIM) begin
+        count[CntVictimRacePark]++;
+        if (!idx_held[int'(res_i.wait_trk)] || released[home_idx_t'(res_i.wait_trk)])
+          count[CntVictimParkAfterBinv]++;
+        if (line_queued(res_i.addr)) count[CntVictimParkWithWaiter]++;
+      end
+
+      // SETS AND BACK-INVALIDATION TRACKERS
+      if (res_valid_i && res_i.outcome inside {RES_WAIT_SET, RES_WAIT_BINV, RES_WAIT_VICTIM} &&
+          line_queued(res_i.addr))
+        count[CntSentBackWithWaiter]++;
+      if (res_valid_i && res_i.outcome == RES_WAIT_SET) begin
+        count[CntSetAllHeld]++;
+        if (last_release[res_i.set] != 0 && cycle - last_release[res_i.set] <= longint'(PipeWindow))
+          count[CntSetAllHeldOnRetire]++;
+      end
+      if (res_valid_i && res_i.outcome == RES_WAIT_BINV && gen_free_i == '0)
+        count[CntBinvWaitPoolFull]++;
+      if (res_valid_i && res_i.binv_valid && res_i.binv_trk < trk_t'(NumGenTrk))
+        count[CntBinvFromGeneral]++;
+
+      // BYPASS
+      // A result follows its commit by one cycle and the row write by none, so a commit in C
+      // reads the W row when the result before it wrote the same set, and the row written the
+      // cycle before when the result two cycles earlier did.
+      if (res_valid_i && res_valid_q && write_q && res_set_q == res_i.set) count[CntBypassW]++;
+      else if (res_valid_i && res_valid_qq && write_qq && res_set_qq == res_i.set)
+        count[CntBypassLast]++;
+
+      // PROTOCOL RACES
+      if (res_valid_i && res_i.outcome == RES_DONE && res_i.kind inside {OP_REQ, OP_REBUILD}) begin
+        h = lookup(key(int'(res_i.agent), res_i.addr));
+        if (res_i.op == REQ_GETX && res_i.fwd_valid && res_i.fwd_op == SNP_FWD_X) begin
+          for (int w = 0; w < WaitDepth; w++) begin
+            if (wq_valid_i[w] && wq_req_i[w].op == REQ_GETX && wq_req_i[w].src != res_i.agent &&
+                line_local(wq_req_i[w].addr) == res_i.addr)
+              count[CntGetxGetxM]++;
+          end
+        end
+        if (res_i.op == REQ_UPG && res_i.cpl != CPL_COMP_UPG &&
+            (h.inv > h.read || h.fwd_x > h.read)) begin
+          count[CntUpgLost]++;
+          if (LargeBuild && h.inv > h.read && h.inv_coarse) count[CntUpgLostCoarse]++;
+        end
+        if (res_i.op == REQ_PUTX) begin
+          // An agent downgraded by FWD_S keeps its copy, so only a snoop sent after the PUTX
+          // arrived shows a crossing.
+          if (h.fwd_s > h.putx && h.putx > h.read) begin
+            count[CntPutxCrossFwdS]++;
+            if (res_i.kind == OP_REBUILD) count[CntPutxRebuildFwdS]++;
+          end
+          if (h.fwd_x > h.read) begin
+            count[CntPutxCrossFwdX]++;
+            if (res_i.kind == OP_REBUILD) count[CntPutxRebuildFwdX]++;
+          end
+          if (h.binv > h.read) count[CntPutxCrossBinv]++;
+        end
+      end
+
+      // FAILURES
+      if (agent_fail_valid_i && owned_fwd[int'(agent_fail_i)]) count[CntFailBeforeAckFwd]++;
+      if (agent_fail_valid_i) failed_at[int'(agent_fail_i)] = cycle;
+      // The BINV's own timeout cannot have fired within half the timeout of sending it, so an
+      // earlier failure came from another transaction.
+      for (int l = 0; l < RspInLanes; l++) begin
+        if (rsp_in_valid_i[l] && rsp_in_i[l].op == RSP_BINV_DATA &&
+            failed_mask_i[rsp_in_i[l].src] &&
+            failed_at[rsp_in_i[l].src] - binv_sent[rsp_in_i[l].src][rsp_in_i[l].htag.idx] <
+                longint'(timeout_cycles_i) / 2)
+          count[CntBinvDataAfterOtherFail]++;
+      end
+
+      // HISTORY UPDATES
+      if (req_valid_i && req_i.op inside {REQ_GETS, REQ_GETX, REQ_PUTX}) begin
+        k = key(int'(req_i.src), line_local(req_i.addr));
+        h = lookup(k);
+        if (req_i.op == REQ_PUTX) h.putx = cycle;
+        else h.read = cycle;
+        history[k] = h;
+      end
+      if (snp_valid_i) begin
+        line = line_local(snp_i.addr);
+        for (int a = 0; a < NumAgents; a++) begin
+          if (snp_i.dest[a]) begin
+            k = key(a, line);
+            h = lookup(k);
+            case (snp_i.op)
+              SNP_FWD_S: h.fwd_s = cycle;
+              SNP_FWD_X: h.fwd_x = cycle;
+              SNP_INV: begin
+                h.inv        = cycle;
+                h.inv_coarse = $countones(snp_i.dest) > NumSharerPtrs;
+              end
+              SNP_BINV: begin
+                h.binv = cycle;
+                binv_sent[a][snp_i.htag.idx] = cycle;
+              end
+              default: ;
+            endcase
+            history[k] = h;
+          end
+        end
+      end
+      if (rsp_out_valid_i && rsp_out_i.op == RSPO_COMP && rsp_out_i.grant == GRANT_M)
+        owned_fwd[rsp_out_i.dest] = 1;
+      for (int l = 0; l < RspInLanes; l++) begin
+        if (rsp_in_valid_i[l] && rsp_in_i[l].op == RSP_COMP_ACK) owned_fwd[rsp_in_i[l].src] = 0;
+      end
+
+      for (int s = 0; s < NumHomeIdx; s++) begin
+        if (released[s]) begin
+          idx_held[s]      = 0;
+          idx_way_valid[s] = 0;
+          idx_binv[s]      = 0;
+        end
+      end
+      for (int m = 0; m < 2; m++) begin
+        if (move_valid_i[m]) begin
+          int cw;
+          cw                = NumTrk + int'(move_cw_i[m]);
+          idx_line[cw]      = idx_line[int'(move_trk_i[m])];
+          idx_held[cw]      = 1;
+          idx_way_valid[cw] = idx_way_valid[int'(move_trk_i[m])];
+          idx_binv[cw]      = 0;
+          idx_held[int'(move_trk_i[m])]      = 0;
+          idx_way_valid[int'(move_trk_i[m])] = 0;
+        end
+      end
+      if (alloc_valid_i && alloc_kind_i inside {ALLOC_NEW, ALLOC_HANDOFF}) begin
+        idx_line[int'(alloc_trk_i)]      = line_local(alloc_req_i.addr);
+        idx_held[int'(alloc_trk_i)]      = 1;
+        idx_way_valid[int'(alloc_trk_i)] = alloc_kind_i == ALLOC_HANDOFF && alloc_way_valid_i;
+        idx_binv[int'(alloc_trk_i)]      = 0;
+      end
+      if (res_valid_i && res_i.kind inside {OP_REQ, OP_REBUILD} && res_i.outcome == RES_DONE)
+        idx_way_valid[int'(res_i.trk)] = res_i.way_valid;
+      if (res_valid_i && res_i.binv_valid) begin
+        idx_line[int'(res_i.binv_trk)]      = res_i.binv_addr;
+        idx_held[int'(res_i.binv_trk)]      = 1;
+        idx_way_valid[int'(res_i.binv_trk)] = 0;
+        idx_binv[int'(res_i.binv_trk)]      = 1;
+      end
+
+      res_valid_qq <= res_valid_q;
+      res_set_qq   <= res_set_q;
+      write_qq     <= write_q;
+      res_valid_q  <= res_valid_i;
+      res_set_q    <= res_i.set;
+      write_q      <= sf_write_i && res_valid_i;
+    end
+  end
+
+  // REPORT AND CHECK
+  final begin
+    string need;
+    string name;
+    bit    known;
+    int    start;
+    for (int n = 0; n < NumCounters; n++) $display("race cover %s %0d", Names[n], count[n]);
+    if ($value$plusargs("need_cover=%s", need)) begin
+      start = 0;
+      for (int i = 0; i <= need.len(); i++) begin
+        if (i == need.len() || need[i] == ",") begin
+          name = need.substr(start, i - 1);
+          start = i + 1;
+          if (name == "") continue;
+          known = 0;
+          for (int n = 0; n < NumCounters; n++) begin
+            if (Names[n] == name) begin
+              known = 1;
+              if (count[n] == 0) $error("race cover %s was not reached", name);
+            end
+          end
+          if (!known) $error("race cover %s is not a counter", name);
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind wf_home_node wf_tb_race_cover u_race_cover (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .req_valid_i       (req_valid_i),
+    .req_i             (req_i),
+    .snp_valid_i       (snp_valid_o),
+    .snp_i             (snp_o),
+    .rsp_in_valid_i    (rsp_in_valid_i),
+    .rsp_in_i          (rsp_in_i),
+    .rsp_out_valid_i   (rsp_out_valid_o),
+    .rsp_out_i         (rsp_out_o),
+    .failed_mask_i     (failed_mask),
+    .timeout_cycles_i  (snoop_timeout_cycles),
+    .agent_fail_valid_i(agent_fail_valid),
+    .agent_fail_i      (agent_fail),
+    .gen_free_i        (gen_free),
+    .alloc_valid_i     (alloc_valid),
+    .alloc_kind_i      (alloc_kind),
+    .alloc_trk_i       (alloc_trk),
+    .alloc_req_i       (alloc_req),
+    .alloc_way_i       (alloc_way),
+    .alloc_way_valid_i (alloc_way_valid),
+    .rel_valid_i       (rel_valid),
+    .rel_idx_i         (rel_idx),
+    .rel_fast_i        (rel_fast),
+    .move_valid_i      (move_valid),
+    .move_trk_i        (move_trk),
+    .move_cw_i         (move_cw),
+    .new_op_valid_i    (new_op_valid),
+    .new_op_i          (new_op),
+    .rpl_valid_i       (rpl_valid),
+    .rpl_op_i          (rpl_op),
+    .res_valid_i       (res_valid),
+    .res_i             (res),
+    .sf_write_i        (sf_write),
+    // The only references below the home node's own signals: the class FIFO and wait-queue
+    // ports inside ingress.
+    .head_valid_i      ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
+    .head_i            ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
+    .wq_valid_i        (u_req_ingress.u_wait_queue.valid_o),
+    .wq_holding_i      (u_req_ingress.u_wait_queue.holding_o),
+    .wq_req_i          (u_req_ingress.u_wait_queue.req_o),
+    .wq_set_i          (u_req_ingress.u_wait_queue.set_o),
+    .wq_way_valid_i    (u_req_ingress.u_wait_queue.way_valid_o)
+);
