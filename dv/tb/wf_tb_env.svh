@@ -1150,7 +1150,7 @@ class wf_tb_env;
         cmd(CMD_DBG_CHECK);
         expected_errors = 1 << ClsSfUe;
       end
-      default: return 0;
+      default: if (!build_race(test)) return 0;
     endcase
     case (test)
       "err_slice", "err_opcode": expected_errors = 1 << 2;
@@ -1672,5 +1672,7 @@ class wf_tb_env;
         total_issued(), mem.reads, mem.read_errors, mem.writes, mem.write_errors, now);
     return tb_errors == 0 && ref_errors() == 0;
   endfunction
+
+`include "wf_tb_race_tests.svh"
 
 endclass

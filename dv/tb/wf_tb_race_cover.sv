@@ -16,8 +16,6 @@ module wf_tb_race_cover
     input rsp_out_flit_t                           rsp_out_i,
     input agent_mask_t                             failed_mask_i,
     input logic        [15:0]                      timeout_cycles_i,
-    input logic                                    agent_fail_valid_i,
-    input agent_t                                  agent_fail_i,
     // allocation, releases and moves
     input trk_mask_t                               gen_free_i,
     input logic                                    alloc_valid_i,
@@ -172,6 +170,7 @@ module wf_tb_race_cover
   local_addr_t     binv_hold_line[NumHomeIdx];
 
   // PREVIOUS RESULTS
+  agent_mask_t     failed_q;
   logic            res_valid_q;
   logic            res_valid_qq;
   set_t            res_set_q;
@@ -341,8 +340,12 @@ module wf_tb_race_cover
       end
 
       // FAILURES
-      if (agent_fail_valid_i && owned_fwd[int'(agent_fail_i)]) count[CntFailBeforeAckFwd]++;
-      if (agent_fail_valid_i) failed_at[int'(agent_fail_i)] = cycle;
+      for (int a = 0; a < NumAgents; a++) begin
+        if (failed_mask_i[a] && !failed_q[a]) begin
+          failed_at[a] = cycle;
+          if (owned_fwd[a]) count[CntFailBeforeAckFwd]++;
+        end
+      end
       // The BINV's own timeout cannot have fired within half the timeout of sending it, so an
       // earlier failure came from another transaction.
       for (int l = 0; l < RspInLanes; l++) begin
@@ -424,6 +427,7 @@ module wf_tb_race_cover
         idx_binv[int'(res_i.binv_trk)]      = 1;
       end
 
+      failed_q     <= failed_mask_i;
       res_valid_qq <= res_valid_q;
       res_set_qq   <= res_set_q;
       write_qq     <= write_q;
@@ -475,8 +479,6 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .rsp_out_i         (rsp_out_o),
     .failed_mask_i     (failed_mask),
     .timeout_cycles_i  (snoop_timeout_cycles),
-    .agent_fail_valid_i(agent_fail_valid),
-    .agent_fail_i      (agent_fail),
     .gen_free_i        (gen_free),
     .alloc_valid_i     (alloc_valid),
     .alloc_kind_i      (alloc_kind),
