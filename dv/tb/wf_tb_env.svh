@@ -1673,6 +1673,6 @@ class wf_tb_env;
     return tb_errors == 0 && ref_errors() == 0;
   endfunction
 
-`include "wf_tb_race_tests.svh"
+  `include "wf_tb_race_tests.svh"
 
 endclass

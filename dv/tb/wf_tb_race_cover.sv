@@ -3,49 +3,49 @@ module wf_tb_race_cover
   import wf_cfg_pkg::*;
   import wf_pkg::*;
 (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
     // requests and snoops
-    input logic                                    req_valid_i,
-    input req_flit_t                               req_i,
-    input logic                                    snp_valid_i,
-    input snp_flit_t                               snp_i,
-    input logic        [RspInLanes-1:0]            rsp_in_valid_i,
-    input rsp_in_flit_t [RspInLanes-1:0]           rsp_in_i,
-    input logic                                    rsp_out_valid_i,
-    input rsp_out_flit_t                           rsp_out_i,
-    input agent_mask_t                             failed_mask_i,
-    input logic        [15:0]                      timeout_cycles_i,
+    input logic                                       req_valid_i,
+    input req_flit_t                                  req_i,
+    input logic                                       snp_valid_i,
+    input snp_flit_t                                  snp_i,
+    input logic          [   RspInLanes-1:0]          rsp_in_valid_i,
+    input rsp_in_flit_t  [   RspInLanes-1:0]          rsp_in_i,
+    input logic                                       rsp_out_valid_i,
+    input rsp_out_flit_t                              rsp_out_i,
+    input agent_mask_t                                failed_mask_i,
+    input logic          [             15:0]          timeout_cycles_i,
     // allocation, releases and moves
-    input trk_mask_t                               gen_free_i,
-    input logic                                    alloc_valid_i,
-    input alloc_kind_e                             alloc_kind_i,
-    input trk_t                                    alloc_trk_i,
-    input req_flit_t                               alloc_req_i,
-    input way_t                                    alloc_way_i,
-    input logic                                    alloc_way_valid_i,
-    input logic                                    rel_valid_i,
-    input home_idx_t                               rel_idx_i,
-    input logic        [NumHomeIdx-1:0]            rel_fast_i,
-    input logic        [1:0]                       move_valid_i,
-    input trk_t        [1:0]                       move_trk_i,
-    input logic        [1:0][CwW-1:0]              move_cw_i,
+    input trk_mask_t                                  gen_free_i,
+    input logic                                       alloc_valid_i,
+    input alloc_kind_e                                alloc_kind_i,
+    input trk_t                                       alloc_trk_i,
+    input req_flit_t                                  alloc_req_i,
+    input way_t                                       alloc_way_i,
+    input logic                                       alloc_way_valid_i,
+    input logic                                       rel_valid_i,
+    input home_idx_t                                  rel_idx_i,
+    input logic          [   NumHomeIdx-1:0]          rel_fast_i,
+    input logic          [              1:0]          move_valid_i,
+    input trk_t          [              1:0]          move_trk_i,
+    input logic          [              1:0][CwW-1:0] move_cw_i,
     // pipeline
-    input logic                                    new_op_valid_i,
-    input sf_op_t                                  new_op_i,
-    input logic                                    rpl_valid_i,
-    input sf_op_t                                  rpl_op_i,
-    input logic                                    res_valid_i,
-    input sf_result_t                              res_i,
-    input logic                                    sf_write_i,
+    input logic                                       new_op_valid_i,
+    input sf_op_t                                     new_op_i,
+    input logic                                       rpl_valid_i,
+    input sf_op_t                                     rpl_op_i,
+    input logic                                       res_valid_i,
+    input sf_result_t                                 res_i,
+    input logic                                       sf_write_i,
     // class FIFO heads and wait queue
-    input logic        [NumReqClasses-1:0]         head_valid_i,
-    input req_flit_t   [NumReqClasses-1:0]         head_i,
-    input logic        [WaitDepth-1:0]             wq_valid_i,
-    input logic        [WaitDepth-1:0]             wq_holding_i,
-    input req_flit_t   [WaitDepth-1:0]             wq_req_i,
-    input set_t        [WaitDepth-1:0]             wq_set_i,
-    input logic        [WaitDepth-1:0]             wq_way_valid_i
+    input logic          [NumReqClasses-1:0]          head_valid_i,
+    input req_flit_t     [NumReqClasses-1:0]          head_i,
+    input logic          [    WaitDepth-1:0]          wq_valid_i,
+    input logic          [    WaitDepth-1:0]          wq_holding_i,
+    input req_flit_t     [    WaitDepth-1:0]          wq_req_i,
+    input set_t          [    WaitDepth-1:0]          wq_set_i,
+    input logic          [    WaitDepth-1:0]          wq_way_valid_i
 );
 
   // COUNTERS
@@ -135,15 +135,15 @@ module wf_tb_race_cover
   // op that finds no way.
   localparam int unsigned PipeWindow = 3;
 
-  longint unsigned count[NumCounters];
+  longint unsigned count        [NumCounters];
   longint          cycle;
 
   // HOME INDEX MODEL
   // Line and way of every tracker and completion-wait entry, kept from the unit ports.
-  local_addr_t     idx_line     [NumHomeIdx];
-  bit              idx_held     [NumHomeIdx];
-  bit              idx_way_valid[NumHomeIdx];
-  bit              idx_binv     [NumHomeIdx];
+  local_addr_t     idx_line     [ NumHomeIdx];
+  bit              idx_held     [ NumHomeIdx];
+  bit              idx_way_valid[ NumHomeIdx];
+  bit              idx_binv     [ NumHomeIdx];
 
   // LINE HISTORY
   // Cycle of the last read request of an agent to a line, and of the last snoop that took or
@@ -158,25 +158,32 @@ module wf_tb_race_cover
     bit     inv_coarse;
   } line_history_t;
 
-  localparam line_history_t NoHistory = '{read: -1, putx: -1, fwd_s: -1, fwd_x: -1, inv: -1, binv: -1,
-                                          inv_coarse: 0};
+  localparam line_history_t NoHistory = '{
+      read: -1,
+      putx: -1,
+      fwd_s: -1,
+      fwd_x: -1,
+      inv: -1,
+      binv: -1,
+      inv_coarse: 0
+  };
 
-  line_history_t   history      [longint];
-  longint          last_release [SfSets];  // by set
-  bit              owned_fwd    [NumAgents];  // COMP with forwarded ownership, COMP_ACK not seen
-  longint          failed_at    [NumAgents];
-  longint          binv_sent    [NumAgents][NumHomeIdx];
-  bit              binv_hold    [NumHomeIdx];  // released BINV line, no tracker for its waiter
-  local_addr_t     binv_hold_line[NumHomeIdx];
+  line_history_t history[longint];
+  longint last_release[SfSets];  // by set
+  bit owned_fwd[NumAgents];  // COMP with forwarded ownership, COMP_ACK not seen
+  longint failed_at[NumAgents];
+  longint binv_sent[NumAgents][NumHomeIdx];
+  bit binv_hold[NumHomeIdx];  // released BINV line, no tracker for its waiter
+  local_addr_t binv_hold_line[NumHomeIdx];
 
   // PREVIOUS RESULTS
-  agent_mask_t     failed_q;
-  logic            res_valid_q;
-  logic            res_valid_qq;
-  set_t            res_set_q;
-  set_t            res_set_qq;
-  logic            write_q;
-  logic            write_qq;
+  agent_mask_t failed_q;
+  logic res_valid_q;
+  logic res_valid_qq;
+  set_t res_set_q;
+  set_t res_set_qq;
+  logic write_q;
+  logic write_qq;
 
   function automatic longint key(int agent, local_addr_t line);
     return (longint'(agent) << LocalW) | longint'(line);
@@ -204,10 +211,10 @@ module wf_tb_race_cover
   // ONE CYCLE
   always @(posedge clk_i) begin
     if (rst_ni) begin
-      logic        [NumHomeIdx-1:0] released;
-      local_addr_t                  line;
-      longint                       k;
-      line_history_t                h;
+      logic          [NumHomeIdx-1:0] released;
+      local_addr_t                    line;
+      longint                         k;
+      line_history_t                  h;
       cycle++;
 
       released = rel_fast_i;
@@ -218,8 +225,11 @@ module wf_tb_race_cover
         if (released[s] && idx_held[s]) begin
           last_release[local_set(idx_line[s])] = cycle;
           for (int c = 0; c < NumReqClasses; c++) begin
-            if (head_valid_i[c] && line_local(head_i[c].addr) == idx_line[s] &&
-                !line_queued(idx_line[s]))
+            if (head_valid_i[c] && line_local(
+                    head_i[c].addr
+                ) == idx_line[s] && !line_queued(
+                    idx_line[s]
+                ))
               count[CntHeadOnRelease]++;
           end
         end
@@ -231,8 +241,9 @@ module wf_tb_race_cover
       for (int s = 0; s < NumHomeIdx; s++) begin
         if (binv_hold[s]) begin
           for (int w = 0; w < WaitDepth; w++) begin
-            if (wq_valid_i[w] && wq_holding_i[w] &&
-                line_local(wq_req_i[w].addr) == binv_hold_line[s])
+            if (wq_valid_i[w] && wq_holding_i[w] && line_local(
+                    wq_req_i[w].addr
+                ) == binv_hold_line[s])
               count[CntWaiterHoldsBinvLine]++;
           end
           binv_hold[s] = 0;
@@ -249,8 +260,11 @@ module wf_tb_race_cover
         count[CntHoldingWaiterTakes]++;
       for (int c = 0; c < NumReqClasses; c++) begin
         for (int w = 0; w < WaitDepth; w++) begin
-          if (head_valid_i[c] && wq_valid_i[w] && wq_holding_i[w] &&
-              line_local(wq_req_i[w].addr) == line_local(head_i[c].addr))
+          if (head_valid_i[c] && wq_valid_i[w] && wq_holding_i[w] && line_local(
+                  wq_req_i[w].addr
+              ) == line_local(
+                  head_i[c].addr
+              ))
             count[CntReqBehindHoldingWaiter]++;
         end
       end
@@ -258,15 +272,17 @@ module wf_tb_race_cover
 
       // VICTIMS
       if (res_valid_i && res_i.binv_valid) begin
-        if (alloc_valid_i && alloc_kind_i == ALLOC_NEW &&
-            line_local(alloc_req_i.addr) == res_i.binv_addr)
+        if (alloc_valid_i && alloc_kind_i == ALLOC_NEW && line_local(
+                alloc_req_i.addr
+            ) == res_i.binv_addr)
           count[CntVictimCamSameCycle]++;
         if ((new_op_valid_i && new_op_i.addr == res_i.binv_addr) ||
             (rpl_valid_i && rpl_op_i.addr == res_i.binv_addr))
           count[CntVictimEntrance]++;
         for (int s = 0; s < NumHomeIdx; s++) begin
-          if (idx_held[s] && idx_way_valid[s] && !idx_binv[s] &&
-              local_set(idx_line[s]) == res_i.set && s != int'(res_i.trk)) begin
+          if (idx_held[s] && idx_way_valid[s] && !idx_binv[s] && local_set(
+                  idx_line[s]
+              ) == res_i.set && s != int'(res_i.trk)) begin
             if (s < NumTrk) count[CntVictimBesideTracker]++;
             else count[CntVictimBesideCw]++;
           end
@@ -275,8 +291,11 @@ module wf_tb_race_cover
           line = line_local(wq_req_i[w].addr);
           if (wq_valid_i[w] && wq_holding_i[w] && wq_way_valid_i[w] && wq_set_i[w] == res_i.set)
             count[CntVictimBesideHoldingWaiter]++;
-          if (wq_valid_i[w] && !wq_holding_i[w] && local_set(line) == res_i.set &&
-              line_resident_held(line))
+          if (wq_valid_i[w] && !wq_holding_i[w] && local_set(
+                  line
+              ) == res_i.set && line_resident_held(
+                  line
+              ))
             count[CntVictimBesideWaiter]++;
         end
       end
@@ -289,7 +308,9 @@ module wf_tb_race_cover
 
       // SETS AND BACK-INVALIDATION TRACKERS
       if (res_valid_i && res_i.outcome inside {RES_WAIT_SET, RES_WAIT_BINV, RES_WAIT_VICTIM} &&
-          line_queued(res_i.addr))
+          line_queued(
+              res_i.addr
+          ))
         count[CntSentBackWithWaiter]++;
       if (res_valid_i && res_i.outcome == RES_WAIT_SET) begin
         count[CntSetAllHeld]++;
@@ -315,7 +336,9 @@ module wf_tb_race_cover
         if (res_i.op == REQ_GETX && res_i.fwd_valid && res_i.fwd_op == SNP_FWD_X) begin
           for (int w = 0; w < WaitDepth; w++) begin
             if (wq_valid_i[w] && wq_req_i[w].op == REQ_GETX && wq_req_i[w].src != res_i.agent &&
-                line_local(wq_req_i[w].addr) == res_i.addr)
+                line_local(
+                    wq_req_i[w].addr
+                ) == res_i.addr)
               count[CntGetxGetxM]++;
           end
         end
@@ -381,7 +404,7 @@ module wf_tb_race_cover
                 h.binv = cycle;
                 binv_sent[a][snp_i.htag.idx] = cycle;
               end
-              default: ;
+              default:   ;
             endcase
             history[k] = h;
           end
@@ -403,11 +426,11 @@ module wf_tb_race_cover
       for (int m = 0; m < 2; m++) begin
         if (move_valid_i[m]) begin
           int cw;
-          cw                = NumTrk + int'(move_cw_i[m]);
-          idx_line[cw]      = idx_line[int'(move_trk_i[m])];
-          idx_held[cw]      = 1;
-          idx_way_valid[cw] = idx_way_valid[int'(move_trk_i[m])];
-          idx_binv[cw]      = 0;
+          cw                                 = NumTrk + int'(move_cw_i[m]);
+          idx_line[cw]                       = idx_line[int'(move_trk_i[m])];
+          idx_held[cw]                       = 1;
+          idx_way_valid[cw]                  = idx_way_valid[int'(move_trk_i[m])];
+          idx_binv[cw]                       = 0;
           idx_held[int'(move_trk_i[m])]      = 0;
           idx_way_valid[int'(move_trk_i[m])] = 0;
         end
@@ -434,6 +457,17 @@ module wf_tb_race_cover
       res_valid_q  <= res_valid_i;
       res_set_q    <= res_i.set;
       write_q      <= sf_write_i && res_valid_i;
+    end else begin
+      // The counters survive a reset in mid-test, the model of the home does not.
+      foreach (idx_held[s]) begin
+        idx_held[s]  = 0;
+        binv_hold[s] = 0;
+      end
+      foreach (owned_fwd[a]) owned_fwd[a] = 0;
+      history.delete();
+      failed_q    <= '0;
+      res_valid_q <= 1'b0;
+      res_valid_qq <= 1'b0;
     end
   end
 
@@ -448,7 +482,7 @@ module wf_tb_race_cover
       start = 0;
       for (int i = 0; i <= need.len(); i++) begin
         if (i == need.len() || need[i] == ",") begin
-          name = need.substr(start, i - 1);
+          name  = need.substr(start, i - 1);
           start = i + 1;
           if (name == "") continue;
           known = 0;
@@ -467,45 +501,45 @@ module wf_tb_race_cover
 endmodule
 
 bind wf_home_node wf_tb_race_cover u_race_cover (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_n),
-    .req_valid_i       (req_valid_i),
-    .req_i             (req_i),
-    .snp_valid_i       (snp_valid_o),
-    .snp_i             (snp_o),
-    .rsp_in_valid_i    (rsp_in_valid_i),
-    .rsp_in_i          (rsp_in_i),
-    .rsp_out_valid_i   (rsp_out_valid_o),
-    .rsp_out_i         (rsp_out_o),
-    .failed_mask_i     (failed_mask),
-    .timeout_cycles_i  (snoop_timeout_cycles),
-    .gen_free_i        (gen_free),
-    .alloc_valid_i     (alloc_valid),
-    .alloc_kind_i      (alloc_kind),
-    .alloc_trk_i       (alloc_trk),
-    .alloc_req_i       (alloc_req),
-    .alloc_way_i       (alloc_way),
-    .alloc_way_valid_i (alloc_way_valid),
-    .rel_valid_i       (rel_valid),
-    .rel_idx_i         (rel_idx),
-    .rel_fast_i        (rel_fast),
-    .move_valid_i      (move_valid),
-    .move_trk_i        (move_trk),
-    .move_cw_i         (move_cw),
-    .new_op_valid_i    (new_op_valid),
-    .new_op_i          (new_op),
-    .rpl_valid_i       (rpl_valid),
-    .rpl_op_i          (rpl_op),
-    .res_valid_i       (res_valid),
-    .res_i             (res),
-    .sf_write_i        (sf_write),
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .req_valid_i      (req_valid_i),
+    .req_i            (req_i),
+    .snp_valid_i      (snp_valid_o),
+    .snp_i            (snp_o),
+    .rsp_in_valid_i   (rsp_in_valid_i),
+    .rsp_in_i         (rsp_in_i),
+    .rsp_out_valid_i  (rsp_out_valid_o),
+    .rsp_out_i        (rsp_out_o),
+    .failed_mask_i    (failed_mask),
+    .timeout_cycles_i (snoop_timeout_cycles),
+    .gen_free_i       (gen_free),
+    .alloc_valid_i    (alloc_valid),
+    .alloc_kind_i     (alloc_kind),
+    .alloc_trk_i      (alloc_trk),
+    .alloc_req_i      (alloc_req),
+    .alloc_way_i      (alloc_way),
+    .alloc_way_valid_i(alloc_way_valid),
+    .rel_valid_i      (rel_valid),
+    .rel_idx_i        (rel_idx),
+    .rel_fast_i       (rel_fast),
+    .move_valid_i     (move_valid),
+    .move_trk_i       (move_trk),
+    .move_cw_i        (move_cw),
+    .new_op_valid_i   (new_op_valid),
+    .new_op_i         (new_op),
+    .rpl_valid_i      (rpl_valid),
+    .rpl_op_i         (rpl_op),
+    .res_valid_i      (res_valid),
+    .res_i            (res),
+    .sf_write_i       (sf_write),
     // The only references below the home node's own signals: the class FIFO and wait-queue
     // ports inside ingress.
-    .head_valid_i      ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
-    .head_i            ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
-    .wq_valid_i        (u_req_ingress.u_wait_queue.valid_o),
-    .wq_holding_i      (u_req_ingress.u_wait_queue.holding_o),
-    .wq_req_i          (u_req_ingress.u_wait_queue.req_o),
-    .wq_set_i          (u_req_ingress.u_wait_queue.set_o),
-    .wq_way_valid_i    (u_req_ingress.u_wait_queue.way_valid_o)
+    .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
+    .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
+    .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
+    .wq_holding_i     (u_req_ingress.u_wait_queue.holding_o),
+    .wq_req_i         (u_req_ingress.u_wait_queue.req_o),
+    .wq_set_i         (u_req_ingress.u_wait_queue.set_o),
+    .wq_way_valid_i   (u_req_ingress.u_wait_queue.way_valid_o)
 );

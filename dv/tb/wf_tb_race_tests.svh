@@ -73,7 +73,8 @@
         end
         for (int t = 0; t < sets; t++) begin
           wait_cycles(100);
-          for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, 0, int'(REQ_GETS), ln(2300 + k, 120 + t), 0);
+          for (int k = 0; k < SfWays; k++)
+          cmd(CMD_REQ, 0, int'(REQ_GETS), ln(2300 + k, 120 + t), 0);
         end
         quiet_point();
         expect_row("binv", sets * SfWays);
