@@ -435,7 +435,7 @@ module wf_tb_race_cover
           idx_way_valid[int'(move_trk_i[m])] = 0;
         end
       end
-      if (alloc_valid_i && alloc_kind_i inside {ALLOC_NEW, ALLOC_HANDOFF}) begin
+      if (alloc_valid_i && alloc_kind_i inside {ALLOC_NEW, ALLOC_HANDOFF, ALLOC_RCV}) begin
         idx_line[int'(alloc_trk_i)]      = line_local(alloc_req_i.addr);
         idx_held[int'(alloc_trk_i)]      = 1;
         idx_way_valid[int'(alloc_trk_i)] = alloc_kind_i == ALLOC_HANDOFF && alloc_way_valid_i;
