@@ -1,3 +1,6 @@
+# DEFAULT SIMULATOR
+SIM ?= poppy
+
 # ELABORATION CHECK
 # Each macro model is read as trusted text and kept as a black box.
 ELAB_BOXES = $(foreach file,$(MACRO_FILES),--ours $(file) --blackbox $(basename $(notdir $(file))))
