@@ -1,9 +1,12 @@
 TOP ?= wf_home_node
 BUILDS := small large
 BUILD_DIR := build
-SIM ?= poppy
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 1800
+
+# FLOW TOOLS
+# The include sets the default simulator, so it comes before anything that depends on SIM.
+include tools/flow.mk
 
 # SOURCES
 RTL_LIST_DIR ?= rtl
@@ -56,8 +59,6 @@ define sim_run
 $(3)/simv +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4) $(5)
 endef
 endif
-
-include tools/flow.mk
 
 ifeq ($(filter verilator $(FLOW_SIMULATORS),$(SIM)),)
 $(error SIM must be one of: verilator $(FLOW_SIMULATORS))

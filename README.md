@@ -67,8 +67,8 @@ make lint test elab
 
 - `make lint`: Verilator `-Wall` and slang on both builds.
 - `make test`: the unit and top-level tests of `dv/` in the simulator, with assertions on. It
-  prints one line per test and `N passed, N failed`. `SIM=poppy` runs the same list in the team
-  simulator.
+  prints one line per test and `N passed, N failed`. `tools/README.rst` names the default
+  simulator, and `SIM=verilator` runs the same list in Verilator.
 - `make elab`: the synthesis elaboration check of both builds (no latch, loop, undriven or
   multiply driven net).
 - `make mutants`: the mutant table `dv/mutants/table.tsv` for the units whose tests pass.
