@@ -161,15 +161,17 @@ perf:
 	exit $$status
 
 # MUTANTS
+# The faults run three at a time next to other work, and the proofs of the equivalent rows follow.
+MUTANT_JOBS ?= 3
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # OTHER
 model:
 	$(MAKE) -C model all
 
 check-tools:
-	@for tool in verilator slang $(FLOW_TOOLS); do \
+	@for tool in verilator slang eqy sby $(FLOW_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed; it comes with the machine image" >&2; exit 1; }; \
 	done

@@ -18,7 +18,8 @@ HEADER = [
     "# test, and none of them is ever part of the design.",
     "# Rows are only added. A row leaves only if it does not build or its line is gone.",
     "# A unit is enabled once its own tests pass. A survivor is kept only with a reason in the last column,",
-    "# either 'equivalent:' and its proof or 'waived:' and why, and at most two rows are waived.",
+    "# either 'equivalent:' and what its proof shows or 'waived:' and why, and at most two rows are waived.",
+    "# The proof of row ID is dv/mutants/ID.eqy, and make mutants runs it on the row's faulty copy.",
 ]
 MAX_WAIVERS = 2
 
@@ -117,6 +118,15 @@ def candidates(path):
         if ok and (span := region(code)):
             result.append((number, span[2]))
     return result
+
+
+def locate(path, row):
+    """Line of the row's old text, the drawable one nearest the recorded line if there are several."""
+    lines = path.read_text().splitlines() if path.exists() else []
+    found = [number for number, line in enumerate(lines, 1) if code_of(line).strip() == row["old"]]
+    drawable = {number for number, _ in candidates(path)} if found else set()
+    found = [number for number in found if number in drawable] or found
+    return min(found, key=lambda number: abs(number - int(row["line"])), default=None)
 
 
 # OPERATORS
@@ -281,8 +291,17 @@ def quotas(sizes, count):
 
 
 def draw(args):
-    header, rows = read_table() if TABLE.exists() else (HEADER + ["# enabled:"], [])
-    used = {(row["file"], row["line"]) for row in rows}
+    header, rows = read_table() if TABLE.exists() else (HEADER + ["# enabled:", "# removed:"], [])
+    # A row leaves only if its line is gone or its fault does not build, and its id is never reused.
+    leaving = [row for row in rows if row["status"] in ("gone", "no-kill: build")]
+    rows = [row for row in rows if row not in leaving]
+    removed = next((line.split(":", 1)[1].split() for line in header if line.startswith("# removed:")), [])
+    removed += [row["id"] for row in leaving]
+    header = [line for line in header if not line.startswith("# removed:")] + ["# removed: " + " ".join(removed)]
+    for row in leaving:
+        print(f"{row['id']} leaves the table ({row['status']})")
+
+    used = {(row["file"], str(locate(ROOT / row["file"], row))) for row in rows}
     pool = {}
     for unit, modules in UNITS.items():
         for module in modules:
@@ -292,22 +311,28 @@ def draw(args):
                     pool.setdefault(unit, {"control": [], "data": []})[kind].append(f"{module}:{number}")
 
     if args.share:
-        # A refill after rows left the table draws a given number of rows per unit.
+        # A refill draws a given number of rows per unit.
         share = {unit: 0 for unit in UNITS}
         for item in args.share.split(","):
             unit, number = item.split("=")
             share[unit] = int(number)
+    elif leaving:
+        # Each row that left is replaced from its own unit and kind.
+        share = {unit: 0 for unit in UNITS}
     else:
-        share = quotas({unit: len(pool[unit]["control"]) + len(pool[unit]["data"]) for unit in pool}, args.count)
+        wanted = max(args.count - len(rows), 0)
+        share = quotas({unit: len(pool[unit]["control"]) + len(pool[unit]["data"]) for unit in pool}, wanted) \
+            if wanted else {unit: 0 for unit in UNITS}
     # Odd shares alternate their extra row between control and data to keep the halves even.
     extra = "control"
-    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
+    next_id = max((int(name[1:]) for name in [row["id"] for row in rows] + removed), default=0) + 1
     for unit in UNITS:
         control = share[unit] // 2
         if share[unit] % 2:
             control += extra == "control"
             extra = "data" if extra == "control" else "control"
         for kind, wanted in (("control", control), ("data", share[unit] - control)):
+            wanted += sum(row["unit"] == unit and row["kind"] == kind for row in leaving)
             taken = 0
             for item in shuffled(pool[unit][kind], args.seed, f"{unit}_{kind}"):
                 if taken == wanted:
@@ -354,13 +379,8 @@ def simulate(name, test, row, args):
         path = tree / row["file"]
         lines = path.read_text().splitlines(keepends=True)
         number = int(row["line"])
-        if number > len(lines) or code_of(lines[number - 1]).strip() != row["old"]:
-            # A line that moved but is still there exactly once keeps its row.
-            found = [index + 1 for index, line in enumerate(lines) if code_of(line).strip() == row["old"]]
-            if len(found) != 1:
-                return "not applied"
-            print(f"{row['id']}: {row['file']} line {number} is now line {found[0]}")
-            number = found[0]
+        if code_of(lines[number - 1]).strip() != row["old"]:
+            return "not applied"
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
         lines[number - 1] = indent + row["new"] + "\n"
         path.write_text("".join(lines))
@@ -383,35 +403,61 @@ def simulate(name, test, row, args):
     return "failed"
 
 
+def prove(row, args):
+    """Run the row's equivalence proof on the faulty copy that its simulation left behind."""
+    config = ROOT / "dv/mutants" / f"{row['id']}.eqy"
+    if not config.exists():
+        return "no proof script"
+    folder = WORK / row["id"] / "eqy"
+    with open(WORK / row["id"] / "eqy.log", "w") as log:
+        done = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(folder), str(config)], cwd=ROOT,
+                              stdout=log, stderr=subprocess.STDOUT)
+    return "proved" if done.returncode == 0 and (folder / "PASS").exists() else "not proved"
+
+
 def run(args):
     header, rows = read_table()
     units = args.units or enabled_units(header)
     chosen = [row for row in rows if row["unit"] in units]
-    tests = sorted({row["test"] for row in chosen})
+    for row in chosen:
+        number = locate(ROOT / row["file"], row)
+        if number is None:
+            row["status"] = "gone"
+        elif str(number) != row["line"]:
+            print(f"{row['id']}: {row['file']} line {row['line']} is now line {number}")
+            row["line"] = str(number)
+    live = [row for row in chosen if row["status"] != "gone"]
+    tests = sorted({row["test"] for row in live})
     # Each test also runs without a fault, alongside the rows, so that a failing test kills nothing.
     with ThreadPoolExecutor(args.jobs) as pool:
         baseline = {test: pool.submit(simulate, f"base_{test}", test, None, args) for test in tests}
-        faulty = [(row, pool.submit(simulate, row["id"], row["test"], row, args)) for row in chosen]
+        faulty = [(row, pool.submit(simulate, row["id"], row["test"], row, args)) for row in live]
         broken = [test for test, job in baseline.items() if job.result() != "passed"]
         for test in broken:
             print(f"{test} fails without a fault ({baseline[test].result()}), its rows are not judged")
         for row, job in faulty:
             status = {"passed": "survived", "failed": "killed"}.get(job.result(), job.result())
             row["status"] = "no-kill: test fails unmutated" if row["test"] in broken else status
-            print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {row['status']}")
+    proofs = {row["id"]: prove(row, args) for row in live
+              if row["status"] == "survived" and row["reason"].startswith("equivalent:")}
+    for row in chosen:
+        note = f" ({proofs[row['id']]})" if row["id"] in proofs else ""
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {row['operator']}: {row['status']}{note}")
     write_table(header, rows)
 
     survivors = [row for row in chosen if row["status"] == "survived"]
-    accepted = [row for row in survivors if row["reason"].startswith(("equivalent:", "waived:"))]
-    open_rows = [row for row in survivors if row not in accepted]
+    equivalent = [row for row in survivors if proofs.get(row["id"]) == "proved"]
+    waived = [row for row in survivors if row["reason"].startswith("waived:")]
+    open_rows = [row for row in survivors if row not in equivalent + waived]
     unjudged = [row for row in chosen if row["status"] not in ("killed", "survived")]
-    count = {status: sum(row["status"] == status for row in chosen) for status in ("killed", "survived")}
-    print(f"{count['killed']} killed, {count['survived']} survived")
+    killed = sum(row["status"] == "killed" for row in chosen)
+    print(f"{len(chosen)} rows: {killed} killed, {len(equivalent)} proved equivalent, {len(waived)} waived, "
+          f"{len(open_rows)} open survivors, {len(unjudged)} not judged")
     if sum(row["reason"].startswith("waived:") for row in rows) > MAX_WAIVERS:
         sys.exit(f"more than {MAX_WAIVERS} rows are waived")
     if open_rows or unjudged:
-        sys.exit(f"{len(open_rows)} survivors without a proof or waiver ({len(accepted)} accepted), "
-                 f"{len(unjudged)} rows not judged")
+        sys.exit("a survivor without a proof or waiver, or a row that was not judged, fails the run; "
+                 "a row that is gone or does not build leaves the table through draw")
 
 
 def main():
