@@ -19,7 +19,7 @@ HEADER = [
     "# Rows are only added. A row leaves only if it does not build or its line is gone.",
     "# A unit is enabled once its own tests pass. A survivor is kept only with a reason in the last column,",
     "# either 'equivalent:' and what its proof shows or 'waived:' and why, and at most two rows are waived.",
-    "# The proof of row ID is dv/mutants/ID.eqy, and make mutants runs it on the row's faulty copy.",
+    "# The proofs of row ID are dv/mutants/ID.eqy and ID_*.eqy, and make mutants runs them on its faulty copy.",
 ]
 MAX_WAIVERS = 2
 
@@ -404,29 +404,35 @@ def simulate(name, test, row, args):
 
 
 def prove(row, args):
-    """Run the row's equivalence proof on the faulty copy that its simulation left behind."""
-    config = ROOT / "dv/mutants" / f"{row['id']}.eqy"
-    if not config.exists():
+    """Run the row's equivalence proofs on the faulty copy that its simulation left behind."""
+    configs = sorted((ROOT / "dv/mutants").glob(f"{row['id']}.eqy")) + \
+        sorted((ROOT / "dv/mutants").glob(f"{row['id']}_*.eqy"))
+    if not configs:
         return "no proof script"
-    folder = WORK / row["id"] / "eqy"
-    with open(WORK / row["id"] / "eqy.log", "w") as log:
-        done = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(folder), str(config)], cwd=ROOT,
-                              stdout=log, stderr=subprocess.STDOUT)
-    return "proved" if done.returncode == 0 and (folder / "PASS").exists() else "not proved"
+    for config in configs:
+        folder = WORK / row["id"] / f"eqy_{config.stem}"
+        with open(WORK / row["id"] / f"{config.stem}.log", "w") as log:
+            done = subprocess.run(["eqy", "-f", "-j", str(args.jobs), "-d", str(folder), str(config)], cwd=ROOT,
+                                  stdout=log, stderr=subprocess.STDOUT)
+        if done.returncode != 0 or not (folder / "PASS").exists():
+            return f"{config.name} not proved"
+    return "proved"
 
 
 def run(args):
     header, rows = read_table()
     units = args.units or enabled_units(header)
     chosen = [row for row in rows if row["unit"] in units]
+    live = []
     for row in chosen:
         number = locate(ROOT / row["file"], row)
         if number is None:
             row["status"] = "gone"
-        elif str(number) != row["line"]:
+            continue
+        if str(number) != row["line"]:
             print(f"{row['id']}: {row['file']} line {row['line']} is now line {number}")
             row["line"] = str(number)
-    live = [row for row in chosen if row["status"] != "gone"]
+        live.append(row)
     tests = sorted({row["test"] for row in live})
     # Each test also runs without a fault, alongside the rows, so that a failing test kills nothing.
     with ThreadPoolExecutor(args.jobs) as pool:

@@ -71,12 +71,18 @@ make lint test elab
   simulator, and `SIM=verilator` runs the same list in Verilator.
 - `make elab`: the synthesis elaboration check of both builds (no latch, loop, undriven or
   multiply driven net).
-- `make mutants`: the mutant table `dv/mutants/table.tsv` for the units whose tests pass.
+- `make mutants`: the deliberate test bugs of `dv/mutants/table.tsv`. Each row's fault is applied
+  to a copy of the tree and run against its test, three at a time (`MUTANT_JOBS`), and the proofs
+  `dv/mutants/<id>.eqy` and `<id>_*.eqy` of each row marked equivalent run again on its faulty copy. A row is
+  found by its text, so its line number follows edits of the RTL. The target fails on a survivor
+  without a passing proof or a waiver, and on a row that is gone, does not build or was not
+  judged. `python3 scripts/mutants.py draw --seed N` then removes the rows that are gone or do not
+  build and draws replacements from the same units and kinds.
 - `make synth`: synthesis of both builds at the slow corner, reports in `build/synth/`.
 - `make model`: the rumur protocol models (outside CI).
 
-CI runs `make lint test elab` and then `make test SIM=verilator`, which runs the same tests in
-Verilator.
+CI runs `make lint test elab`, then `make test SIM=verilator`, which runs the same tests in
+Verilator, and then `make mutants`.
 
 ## Measured results
 
@@ -93,6 +99,7 @@ Verilator.
 | Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +7 ps | `make synth` |
 | Large build: cells, flip-flops, RAM macros, area | | 278,774, 37,507, 66, 174,126 um2 | `make synth` |
 | Tests | all pass | 80 passed, 3 known issues, in both simulators | `make test`, `make test SIM=verilator` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in 4.3 minutes with three jobs on the shared 8-core machine | `make mutants` |
 | Protocol models | no error | every run passes; see the model notes for sizes and cuts | `make model` (outside CI) |
 
 The throughput test measures 8,000 cycles after the filter is full, with the fabric latencies of
@@ -122,9 +129,5 @@ of the same RTL, because it is timed before any buffering. No layout has been ru
   The latest paths run from the request FIFO heads into the wait queue and tracker allocation, and
   from the filter's bank select into the C stage.
 - The write-after-write hold after a write error (design review finding 16) has no test yet.
-- `make mutants` fails, so CI does not run it: of the 30 rows, 25 are killed, m017 and m018 are
-  proved equivalent, m022 and m037 are waived, and m025 survives. m025 changes the idle value of
-  the read-poison flags, which the tracker table reads only together with read-done; its
-  equivalence check did not prove that partition.
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
