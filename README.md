@@ -99,7 +99,7 @@ Verilator, and then `make mutants`.
 | Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +7 ps | `make synth` |
 | Large build: cells, flip-flops, RAM macros, area | | 278,774, 37,507, 66, 174,126 um2 | `make synth` |
 | Tests | all pass | 80 passed, 3 known issues, in both simulators | `make test`, `make test SIM=verilator` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in 4.3 minutes with three jobs on the shared 8-core machine | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in 5.8 minutes with three jobs on the shared 8-core machine | `make mutants` |
 | Protocol models | no error | every run passes; see the model notes for sizes and cuts | `make model` (outside CI) |
 
 The throughput test measures 8,000 cycles after the filter is full, with the fabric latencies of
