@@ -1,9 +1,12 @@
 TOP ?= wf_home_node
 BUILDS := small large
 BUILD_DIR := build
-SIM ?= poppy
 JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 1800
+
+# FLOW TOOLS
+# The include sets the default simulator, so it comes before anything that depends on SIM.
+include tools/flow.mk
 
 # SOURCES
 RTL_LIST_DIR ?= rtl
@@ -56,8 +59,6 @@ define sim_run
 $(3)/simv +verilator+seed+$(4) +verilator+rand+reset+2 +seed=$(4) $(5)
 endef
 endif
-
-include tools/flow.mk
 
 ifeq ($(filter verilator $(FLOW_SIMULATORS),$(SIM)),)
 $(error SIM must be one of: verilator $(FLOW_SIMULATORS))
@@ -160,15 +161,17 @@ perf:
 	exit $$status
 
 # MUTANTS
+# The faults run three at a time next to other work, and the proofs of the equivalent rows follow.
+MUTANT_JOBS ?= 3
 .PHONY: mutants
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
 
 # OTHER
 model:
 	$(MAKE) -C model all
 
 check-tools:
-	@for tool in verilator slang $(FLOW_TOOLS); do \
+	@for tool in verilator slang eqy sby $(FLOW_TOOLS); do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not installed; it comes with the machine image" >&2; exit 1; }; \
 	done
