@@ -328,6 +328,11 @@ static void dir_clear_sharers(line_t *l) {
 
 static int dir_has_sharers(line_t *l) { return l->dir_coarse ? l->dir_groups != 0 : l->dir_exact != 0; }
 
+/* A failed agent listed as owner may have held the line dirty, so the line may come back poisoned. */
+static void dir_owner_failed(line_t *l) {
+  if (l->dir_valid && l->dir_state != DIR_S && ((dead_mask >> l->dir_owner) & 1)) l->poison_allowed = 1;
+}
+
 /* AGENT COPIES */
 static void check_swmr(line_t *l, long cycle) {
   int writers = 0, owners = 0, valid = 0;
@@ -545,6 +550,7 @@ static void start(req_t *q, long cycle) {
     l->active = q;
   }
   lookup(q);
+  if (l) dir_owner_failed(l);
   note("c%ld start a%d txn %d %s line 0x%llx row %s fwd %d->%d inv 0x%llx cpl %s grant %s", cycle, q->agent, q->txn,
        op_names[q->op], (unsigned long long)q->line, row_names[q->row], q->exp_fwd_op, q->exp_fwd_agent,
        (unsigned long long)q->exp_inv, cpl_names[q->exp_cpl], gr_names[q->exp_grant]);
@@ -733,6 +739,7 @@ WF_DPI void ref_port_req(long long cycle, int agent, int op, long long line, int
   q->cpl_htag = -1;
   q->exp_cpl = -1;
   q->phase = PH_ARRIVED;
+  q->dead = (int)((dead_mask >> agent) & 1); /* sent before the agent failed, no COMP_ACK follows */
   q->next = by_agent_txn[agent][txn];
   by_agent_txn[agent][txn] = q;
   if (q->ln) {
@@ -1132,8 +1139,9 @@ WF_DPI void ref_agent_dead(long long cycle, int agent) {
   note("c%lld agent %d failed", cycle, agent);
   for (size_t i = 0; i < table_size; i++)
     for (line_t *l = table[i]; l; l = l->next) {
-      int owner = l->dir_valid && l->dir_state != DIR_S && l->dir_owner == agent;
-      if (l->st[agent] != ST_I || owner) l->poison_allowed = 1;
+      int dirty = l->st[agent] == ST_M || l->st[agent] == ST_O || l->st[agent] == ST_E;
+      if (dirty) l->poison_allowed = 1;
+      dir_owner_failed(l);
       l->st[agent] = ST_I;
       l->poi[agent] = 0;
     }
@@ -1177,6 +1185,12 @@ typedef struct {
 static dbg_way_t dbg_ways[16];
 static int *dbg_sets = NULL;
 static int dbg_nsets = 0;
+static int dbg_count = -1; /* lost-line count of the set being checked, -1 when not read */
+static int dbg_final = 0;  /* every uncorrectable error has had its scrub pass */
+
+WF_DPI void ref_dbg_count(int count) { dbg_count = count; }
+
+WF_DPI void ref_dbg_final(int on) { dbg_final = on; }
 
 /* Sets that hold a predicted entry, an agent copy or a LOST way, in ascending order. */
 WF_DPI int ref_dbg_begin(void) {
@@ -1237,13 +1251,22 @@ static uint64_t dbg_holders(dbg_way_t *w) {
 WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
   long before = errors;
   int lost = 0;
+  int count = dbg_count;
+  dbg_count = -1;
   for (int w = 0; w < sf_ways; w++) {
     dbg_way_t *d = &dbg_ways[w];
     if (d->valid && d->lost) lost++;
     if (d->uncorr && !damage_injected) fail(cycle, 0, "debug read of set %d way %d found an uncorrectable error", set, w);
     if (d->valid && !d->lost && d->state == 3 && !damage_injected)
       fail(cycle, 0, "set %d way %d is UNKNOWN with no error injected", set, w);
+    if (d->valid && !d->lost && d->state == 3 && dbg_final)
+      fail(cycle, 0, "set %d way %d is still UNKNOWN after a scrub pass over every set", set, w);
+    if (count >= 0 && d->lost && !d->valid) fail(cycle, 0, "set %d way %d is LOST but not valid", set, w);
   }
+  if (count > 0 && !damage_injected) fail(cycle, 0, "set %d has lost-line count %d with no error injected", set, count);
+  /* broadcast mode: a LOST way or a non-zero lost-line count */
+  int broadcast = lost || count > 0;
+  int held_outside = 0;
   if (sync) lost_ways[set] = lost;
   if (lost && !damage_injected) fail(cycle, 0, "set %d has %d LOST ways with no error injected", set, lost);
   for (size_t i = 0; i < table_size; i++)
@@ -1259,7 +1282,7 @@ WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
       int unknown = hit >= 0 && dbg_ways[hit].state == 3;
       if (sync) {
         if (unknown && l->dir_valid) l->dir_unknown = 1;
-        if (hit < 0 && l->dir_valid && lost) {
+        if (hit < 0 && l->dir_valid && broadcast) {
           l->dir_valid = 0;
           l->dir_lost = 1;
           dir_clear_sharers(l);
@@ -1268,7 +1291,7 @@ WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
       if (l->binv) continue;
       if (l->dir_valid && !l->dir_unknown) {
         if (hit < 0) {
-          if (!lost) fail(cycle, l->addr, "predicted entry (state %d owner %d) is missing from set %d", l->dir_state, l->dir_owner, set);
+          if (!broadcast) fail(cycle, l->addr, "predicted entry (state %d owner %d) is missing from set %d", l->dir_state, l->dir_owner, set);
         } else if (unknown) {
           if (!recovery_any) fail(cycle, l->addr, "entry is UNKNOWN, predicted state %d", l->dir_state);
         } else {
@@ -1286,12 +1309,22 @@ WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
         fail(cycle, l->addr, "set %d way %d holds an entry (state %d owner %d) for a line the model has none", set, hit,
              dbg_ways[hit].state, dbg_ways[hit].owner);
       }
-      uint64_t covered = lost ? ~0ULL : 0;
+      uint64_t covered = broadcast ? ~0ULL : 0;
       if (hit >= 0) covered |= unknown ? ~0ULL : dbg_holders(&dbg_ways[hit]);
-      for (int a = 0; a < num_agents; a++)
-        if (l->st[a] != ST_I && !((dead_mask >> a) & 1) && !((covered >> a) & 1))
+      int held = 0;
+      for (int a = 0; a < num_agents; a++) {
+        if (l->st[a] == ST_I || ((dead_mask >> a) & 1)) continue;
+        held = 1;
+        if (!((covered >> a) & 1))
           fail(cycle, l->addr, "agent %d holds the line in %s, not covered by set %d", a, st_names[l->st[a]], set);
+      }
+      if (held && hit < 0) held_outside++;
     }
+  /* Every held line outside the entries is one LOST way or one unit of the count, unless the
+     count saturated. */
+  if (count >= 0 && count < 15 && held_outside > lost + count)
+    fail(cycle, 0, "set %d: %d held lines have no entry, but it has %d LOST ways and lost-line count %d", set,
+         held_outside, lost, count);
   return (int)(errors - before);
 }
 

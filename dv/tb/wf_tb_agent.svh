@@ -66,6 +66,8 @@ class wf_tb_agent;
   held_rsp_t          held_rsp                                                        [$];
   held_dat_t          held_dat                                                        [$];
   int unsigned        snoops_seen;
+  int unsigned        poisoned_loads;
+  longint             died_at;
 
   // OUTBOXES
   req_flit_t          req_q                                                           [$];
@@ -100,8 +102,8 @@ class wf_tb_agent;
     held_rsp.delete();
     held_dat.delete();
     ack_delay = cfg.ack_delay;
-    snp_delay = 0;
-    snp_delay_ops = '0;
+    snp_delay = cfg.snp_delay;
+    snp_delay_ops = cfg.snp_delay != 0 ? '1 : '0;
     mute_snp = '0;
     mute_wb = 0;
     mute_ack = 0;
@@ -109,6 +111,8 @@ class wf_tb_agent;
     dead = 0;
     hw_failed = 0;
     snoops_seen = 0;
+    poisoned_loads = 0;
+    died_at = -1;
   endfunction
 
   function string name();
@@ -159,12 +163,21 @@ class wf_tb_agent;
   function void die();
     if (dead) return;
     dead = 1;
+    died_at = now;
     traffic = 0;
     ref_agent_dead(now, id);
     copies.delete();
     pend.delete();
     busy.delete();
     if (cfg.verbose) $display("%0d: agent %0d stops answering", now, id);
+  endfunction
+
+  // From now on no snoop, COMP_ACK or writeback data; the first one withheld fails the agent.
+  function void stop_answering(int unsigned late);
+    mute_snp   = '1;
+    mute_ack   = 1;
+    mute_wb    = 1;
+    late_delay = late;
   endfunction
 
   function void hold_rsp(rsp_in_op_e op, home_tag_t htag, int unsigned delay);
@@ -467,6 +480,7 @@ class wf_tb_agent;
                  ));
     endcase
     st = grant == GRANT_M ? ST_M : grant == GRANT_E ? ST_E : ST_S;
+    if (poison) poisoned_loads++;
     ref_install(now, id, longint'(p.line), int'(grant), longint'(data[63:0]), int'(poison), src);
     copies[p.line] = '{state: st, token: data[63:0], poison: poison};
     finish(txn);

@@ -38,15 +38,28 @@ class wf_tb_cfg;
   int unsigned gets_pct          = 60;
   bit          fresh             = 0;  // every request to a new line
   int unsigned fresh_drop_pct    = 50;
+  int unsigned hot_lines         = 0;  // the first lines of the pool, picked hot_pct of the time
+  int unsigned hot_pct           = 0;
+  int unsigned fill_lines        = 0;  // new lines handed out set by set before random ones
 
   // AGENTS
   int unsigned ack_delay         = 0;  // extra cycles before every COMP_ACK
+  int unsigned snp_delay         = 0;  // extra cycles before every snoop answer
   bit          dbg_check         = 0;  // read the filter through the debug window at the end
 
   // ERROR INJECTION DURING A THROUGHPUT RUN
   int unsigned inj_period        = 0;  // cycles between injections, 0 for a clean run
   int unsigned min_err_pct       = 90;  // throughput with errors as a share of the clean run
   bit          inj_check_period  = 0;  // expect one injection per PERIOD cycles
+
+  // RANDOM RUNS WITH DAMAGE AND FAILING AGENTS
+  int unsigned rounds            = 4;  // traffic rounds, each ended by a debug-window check
+  int unsigned inj_rotate        = 400;  // cycles between changes of the injected word
+  int unsigned scrub_interval    = 0;
+  int unsigned snp_timeout       = 0;  // 0 keeps the reset value
+  int unsigned fail_at_pct       = 30;  // share of the requests issued before an agent fails
+  int unsigned min_inj_window    = 20;  // injections the error window must hold
+  int unsigned min_evict_pct     = 98;  // allocations in a window that must evict
 
   // RESET AND MEASUREMENT
   int unsigned reset_at          = 0;  // cycle of a reset in mid-traffic, 0 for none
@@ -101,6 +114,16 @@ class wf_tb_cfg;
     void'($value$plusargs("inj_period=%d", inj_period));
     void'($value$plusargs("min_err_pct=%d", min_err_pct));
     if ($test$plusargs("inj_check_period")) inj_check_period = 1;
+    void'($value$plusargs("hot_lines=%d", hot_lines));
+    void'($value$plusargs("hot_pct=%d", hot_pct));
+    void'($value$plusargs("fill=%d", fill_lines));
+    void'($value$plusargs("snp_delay=%d", snp_delay));
+    void'($value$plusargs("rounds=%d", rounds));
+    void'($value$plusargs("inj_rotate=%d", inj_rotate));
+    void'($value$plusargs("scrub=%d", scrub_interval));
+    void'($value$plusargs("snp_timeout=%d", snp_timeout));
+    void'($value$plusargs("fail_at=%d", fail_at_pct));
+    void'($value$plusargs("min_inj=%d", min_inj_window));
     if (active_agents > NumAgents) active_agents = NumAgents;
   endfunction
 
@@ -113,10 +136,18 @@ class wf_tb_lines;
   int unsigned sets     [$];
   longint      next_tag;
   slice_id_t   slice;
+  int unsigned hot;
+  int unsigned hot_pct;
+  int unsigned fill_left;
+  int unsigned fill_set;
 
   function new(slice_id_t slice);
     this.slice = slice;
     next_tag   = 1;
+    hot        = 0;
+    hot_pct    = 0;
+    fill_left  = 0;
+    fill_set   = 0;
   endfunction
 
   function line_addr_t make(longint tag, int unsigned set);
@@ -129,7 +160,14 @@ class wf_tb_lines;
     int unsigned set;
     pool.delete();
     sets.delete();
-    if (num_sets != 0) for (int s = 0; s < num_sets; s++) sets.push_back(rng.below(SfSets));
+    while (sets.size() < num_sets) begin
+      int unsigned candidate;
+      bit          dup;
+      candidate = rng.below(SfSets);
+      dup = 0;
+      foreach (sets[k]) if (sets[k] == candidate) dup = 1;
+      if (!dup) sets.push_back(candidate);
+    end
     while (pool.size() < num_lines) begin
       line_addr_t line;
       bit         dup;
@@ -142,11 +180,20 @@ class wf_tb_lines;
   endfunction
 
   function line_addr_t pick(wf_tb_rand rng);
+    if (hot != 0 && rng.chance(hot_pct)) return pool[rng.below(hot)];
     return pool[rng.below(pool.size())];
   endfunction
 
+  // Fill lines go round the sets in order, so every set gets its share before the random ones.
   function line_addr_t fresh(wf_tb_rand rng);
     int unsigned set;
+    if (fill_left != 0) begin
+      fill_left--;
+      set = sets.size() != 0 ? sets[fill_set % sets.size()] : fill_set % SfSets;
+      fill_set++;
+      next_tag++;
+      return make(next_tag, set);
+    end
     set = sets.size() != 0 ? sets[rng.below(sets.size())] : rng.below(SfSets);
     next_tag++;
     return make(next_tag, set);

@@ -13,6 +13,11 @@ class wf_tb_monitor;
   // THROUGHPUT
   int unsigned lines_done;
 
+  // SNOOP COUNTS
+  int unsigned binv_count;
+  int unsigned query_count;
+  int unsigned query_recovery;  // QUERY flits of a recovery tracker (no requester)
+
   // LAST BACK-INVALIDATION
   bit          last_binv_valid;
   line_addr_t  last_binv_line;
@@ -29,6 +34,9 @@ class wf_tb_monitor;
     last_req_snp = -1;
     first_req = -1;
     lines_done = 0;
+    binv_count = 0;
+    query_count = 0;
+    query_recovery = 0;
     last_binv_valid = 0;
     last_binv_line = '0;
   endfunction
@@ -83,7 +91,13 @@ class wf_tb_monitor;
   function void outputs(const ref dut_out_t o);
     if (o.snp_valid) begin
       if (last_req >= 0 && last_req_snp < 0) last_req_snp = now;
+      if (o.snp.op == SNP_QUERY) begin
+        query_count++;
+        if (int'(o.snp.htag.idx) >= (LargeBuild ? 62 : 31) && int'(o.snp.htag.idx) < NumTrk)
+          query_recovery++;
+      end
       if (o.snp.op == SNP_BINV) begin
+        binv_count++;
         last_binv_valid = 1;
         last_binv_line  = o.snp.addr;
       end

@@ -142,6 +142,8 @@ package wf_tb_pkg;
     int set,
     int sync
   );
+  import "DPI-C" function void ref_dbg_count(int count);
+  import "DPI-C" function void ref_dbg_final(int on);
   import "DPI-C" function void ref_final_check(
     longint cycle,
     int quiet
