@@ -761,8 +761,8 @@ static void binv_check_done(binv_t *b, long cycle) {
   free(b);
 }
 
-/* Rebuild the entry from the answers as the home does: an owner gives EM, or O with other
-   holders; no owner gives S. In the large build more than two sharers go coarse. */
+/* Rebuild the entry from the answers: an owner gives EM, or O with other holders; no owner
+   gives S. In the large build the sharers take the four pointers and go coarse past four. */
 static void query_finish(query_t *y, long cycle) {
   line_t *l = y->ln;
   uint64_t holders = y->holders;
@@ -785,7 +785,7 @@ static void query_finish(query_t *y, long cycle) {
     } else {
       l->dir_state = DIR_S;
     }
-    if (large_build && popcount64(sharers) > 2) {
+    if (large_build && popcount64(sharers) > 4) {
       l->dir_coarse = 1;
       for (int a = 0; a < 64; a++)
         if ((sharers >> a) & 1) l->dir_groups |= 1u << (a / 4);
@@ -1186,7 +1186,7 @@ static dbg_way_t dbg_ways[16];
 static int *dbg_sets = NULL;
 static int dbg_nsets = 0;
 static int dbg_count = -1; /* lost-line count of the set being checked, -1 when not read */
-static int dbg_final = 0;  /* every uncorrectable error has had its scrub pass */
+static int dbg_final = 0;  /* 1: every uncorrectable error has had its scrub pass, 2: and every line was requested */
 
 WF_DPI void ref_dbg_count(int count) { dbg_count = count; }
 
@@ -1319,6 +1319,8 @@ WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
           fail(cycle, l->addr, "agent %d holds the line in %s, not covered by set %d", a, st_names[l->st[a]], set);
       }
       if (held && hit < 0) held_outside++;
+      if (held && hit < 0 && dbg_final == 2)
+        fail(cycle, l->addr, "held line has no entry in set %d after a request to every line recovered it", set);
     }
   /* Every held line outside the entries is one LOST way or one unit of the count, unless the
      count saturated. */

@@ -308,7 +308,8 @@ class wf_tb_env;
         cfg.snp_delay = 4;
         cfg.ack_delay = 1;
         cfg.inj_period = 1000;
-        cfg.scrub_interval = 64;
+        cfg.scrub_interval = 16;
+        cfg.snp_credits = 16;
         cfg.tput_window = 50000;
         cfg.watchdog = 40000;
         cfg.max_cycles = 2000000;
@@ -319,6 +320,7 @@ class wf_tb_env;
         cfg.max_outstanding = 4;
         cfg.snp_delay = 4;
         cfg.ack_delay = 1;
+        cfg.snp_credits = 16;
         cfg.tput_warm = 5000;
         cfg.tput_window = 20000;
         cfg.min_tput_permille = 450;
@@ -1738,6 +1740,7 @@ class wf_tb_env;
     RS_TRAFFIC,
     RS_WALK,
     RS_SCRUB_END,
+    RS_TOUCH,
     RS_DMG_REPORT,
     RS_FAIL_WAIT,
     RS_FAIL_REPORT,
@@ -1827,6 +1830,9 @@ class wf_tb_env;
         random_cmd(RS_SCRUB_END);
         quiet_point();
         random_cmd(RS_WALK, 1);
+        random_cmd(RS_TOUCH);
+        quiet_point();
+        random_cmd(RS_WALK, 2);
         random_cmd(RS_DMG_REPORT);
       end
       "fail_random": begin
@@ -1860,8 +1866,9 @@ class wf_tb_env;
   function bit random_step(cmd_t c);
     case (random_step_e'(c.op))
       RS_TRAFFIC: return step_traffic(int'(c.data));
-      RS_WALK: return step_walk(c.data[0]);
+      RS_WALK: return step_walk(int'(c.data));
       RS_SCRUB_END: return step_scrub_end();
+      RS_TOUCH: return step_touch();
       RS_DMG_REPORT: return step_dmg_report();
       RS_FAIL_WAIT: return step_fail_wait();
       RS_FAIL_REPORT: return step_fail_report();
@@ -1990,6 +1997,7 @@ class wf_tb_env;
       apb.read(reg_count(ClsTimeout));
       apb.read(reg_count(ClsRspDrop));
       apb.read(reg_count(ClsDatDrop));
+      apb.read(reg_cap(ClsTimeout, 1));
       return 0;
     end
     if (!apb.idle()) return 0;
@@ -2005,23 +2013,32 @@ class wf_tb_env;
                     failed
                     ));
     notes.push_back($sformatf(
-                    "timeouts %0d, dropped responses %0d, dropped DAT beats %0d, poisoned loads %0d",
+                    "timeouts %0d (first of agent %0d), dropped responses %0d, dropped DAT beats %0d, poisoned loads %0d, SNP flits checked to leave the failed agent out %0d",
                     apb.results[int'(reg_count(ClsTimeout))],
+                    apb.results[int'(reg_cap(ClsTimeout, 1))] & 32'h3F,
                     apb.results[int'(reg_count(ClsRspDrop))],
                     apb.results[int'(reg_count(ClsDatDrop))],
-                    poisoned
+                    poisoned,
+                    fabric.snp_after_fail
                     ));
     if (fail_agent < 0) tb_error(now, "no agent was made to fail");
     else if (failed !== 64'(1) << fail_agent)
       tb_error(now, $sformatf("FAILED reads %h, expected only agent %0d", failed, fail_agent));
     if (apb.results[int'(reg_count(ClsTimeout))] == 0) tb_error(now, "no timeout was counted");
+    else if (fail_agent >= 0 && (apb.results[int'(reg_cap(ClsTimeout, 1))] & 32'h3F) != fail_agent)
+      tb_error(now, $sformatf(
+               "the first timeout captured agent %0d, expected %0d",
+               apb.results[int'(reg_cap(ClsTimeout, 1))] & 32'h3F,
+               fail_agent
+               ));
+    if (fabric.snp_after_fail == 0) tb_error(now, "no snoop left the home after the agent was seen failed");
     return 1;
   endfunction
 
   // DEBUG-WINDOW WALK OVER THE SETS OF THE LINE POOL
   // Every way is read with its lost-line count, the model takes the damage it shows, and checks
   // that every copy is covered by an entry, an UNKNOWN way or the set's broadcast mode.
-  function bit step_walk(bit final_walk);
+  function bit step_walk(int final_walk);
     logic [31:0] tag;
     logic [31:0] state;
     logic [31:0] sharers;
@@ -2037,7 +2054,7 @@ class wf_tb_env;
         walk_saturated = 0;
         walk_uncorr = 0;
         walk_entries = 0;
-        ref_dbg_final(int'(final_walk));
+        ref_dbg_final(final_walk);
         step_phase = 1;
         return 0;
       end
@@ -2050,7 +2067,7 @@ class wf_tb_env;
           walk_total_broadcast += walk_broadcast;
           notes.push_back($sformatf(
                           "%s walk %0d at cycle %0d: %0d entries of %0d sets, %0d UNKNOWN, %0d LOST, %0d sets in broadcast mode (%0d saturated), %0d reads found an uncorrectable error",
-                          final_walk ? "final" : "debug",
+                          final_walk == 2 ? "last" : final_walk == 1 ? "final" : "debug",
                           walks_done,
                           now,
                           walk_entries,
@@ -2170,6 +2187,32 @@ class wf_tb_env;
         return 1;
       end
     endcase
+  endfunction
+
+  // One GETS to every line of the pool, from an agent that does not hold it, so that every
+  // lost line with holders is recovered into an entry.
+  function bit step_touch();
+    line_addr_t line;
+    if (step_phase == 0) begin
+      walk_set   = 0;
+      step_phase = 1;
+    end
+    if (walk_set >= lines.pool.size()) begin
+      notes.push_back($sformatf("one GETS to each of the %0d lines of the pool", lines.pool.size()));
+      step_phase = 0;
+      return 1;
+    end
+    line = lines.pool[walk_set];
+    for (int k = 0; k < cfg.active_agents; k++) begin
+      int a;
+      a = (walk_set + k) % cfg.active_agents;
+      if (agents[a].state_of(line) == ST_I && !agents[a].busy.exists(line)) begin
+        void'(agents[a].issue(REQ_GETS, line, 0, 0));
+        break;
+      end
+    end
+    walk_set++;
+    return 0;
   endfunction
 
   function bit step_dmg_report();
@@ -2366,12 +2409,15 @@ class wf_tb_env;
 
   function bit step_tput_report(bit with_errors);
     real clean;
+    traffic(0);
     notes.push_back($sformatf(
-                    "memory latency %0d cycles, fabric %0d cycles each way, snoop answer %0d, COMP_ACK %0d, scrub interval %0d",
+                    "memory latency %0d cycles, fabric %0d cycles each way, snoop answer %0d, COMP_ACK %0d, SNP credits %0d, DAT-out credits %0d, scrub interval %0d",
                     cfg.mem_latency,
                     cfg.delay,
                     cfg.snp_delay,
                     cfg.ack_delay,
+                    cfg.snp_credits,
+                    cfg.dat_out_credits,
                     cfg.scrub_interval
                     ));
     if (tput_rates.size() < (with_errors ? 2 : 1)) begin
@@ -2402,6 +2448,8 @@ class wf_tb_env;
                ));
     if (window_injections[0] != 0)
       tb_error(now, $sformatf("%0d injections in the clean window", window_injections[0]));
+    if (window_recoveries[1] == 0)
+      tb_error(now, "no recovery ran in the window with errors, so the state-word errors cost nothing");
     if (tput_rates[1] * 100.0 < clean * real'(cfg.min_err_pct))
       tb_error(now, $sformatf(
                "throughput with errors %0.3f is below %0d%% of the clean %0.3f",

@@ -69,6 +69,7 @@ class wf_tb_fabric;
   int            next_slot;
   bit            started;
   longint        first_credit_cycle;
+  int unsigned   snp_after_fail;  // SNP flits checked against the failed-agent mask
 
   function new(wf_tb_cfg cfg, wf_tb_rand rng);
     this.cfg = cfg;
@@ -99,6 +100,7 @@ class wf_tb_fabric;
     next_slot = 0;
     started = 0;
     first_credit_cycle = -1;
+    snp_after_fail = 0;
   endfunction
 
   function longint due(bit urgent = 0);
@@ -168,6 +170,11 @@ class wf_tb_fabric;
       if (snp_home_credits == 0) tb_error(now, "SNP flit sent without a credit");
       else snp_home_credits--;
       copies = 0;
+      foreach (agents[a])
+      if (agents[a].hw_failed) begin
+        snp_after_fail++;
+        break;
+      end
       for (int a = 0; a < NumAgents; a++)
       if (o.snp.dest[a] && agents[a].hw_failed)
         tb_error(now, $sformatf(
@@ -200,8 +207,10 @@ class wf_tb_fabric;
   endfunction
 
   // TO THE AGENTS
+  // Jitter reorders among the four oldest ready items only, so nothing waits unbounded behind
+  // a long queue (a random pick over 200 queued requests starves some of them).
   function int pick(int n, bit in_order);
-    return in_order ? 0 : rng.below(n);
+    return in_order ? 0 : rng.below(n < 4 ? n : 4);
   endfunction
 
   function void deliver();
