@@ -1588,7 +1588,7 @@ class wf_tb_env;
                     ));
     if (cfg.num_sets != 0)
       notes.push_back($sformatf(
-                      "new lines confined to %0d of %0d sets, so only those %0d entries are full",
+                      "throughput traffic confined to %0d of %0d sets, so only those %0d entries of the filter are full",
                       lines.sets.size(),
                       SfSets,
                       lines.sets.size() * SfWays
