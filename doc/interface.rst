@@ -566,7 +566,9 @@ then replayed with that result:
   it is 0 or 15;
 * miss with no holder: the request allocates normally and the count is unchanged.
 
-A recovered request then follows the protocol table with the rebuilt entry. A PUTX whose rebuilt
+In the large build a rebuilt entry lists up to two sharers by exact pointers and uses the coarse
+vector for three or more, because the answers arrive as a mask and only its lowest and highest
+agents are picked out. A recovered request then follows the protocol table with the rebuilt entry. A PUTX whose rebuilt
 entry names it as owner of an O line allocates like any other request, because the sharers stay
 listed. There are two QUERY contexts in the large build and one in the small build. A request that
 needs recovery while every context is busy waits, holding its line, until one frees.

@@ -762,7 +762,7 @@ static void binv_check_done(binv_t *b, long cycle) {
 }
 
 /* Rebuild the entry from the answers: an owner gives EM, or O with other holders; no owner
-   gives S. In the large build the sharers take the four pointers and go coarse past four. */
+   gives S. In the large build a rebuilt entry keeps two sharers exact and goes coarse past two. */
 static void query_finish(query_t *y, long cycle) {
   line_t *l = y->ln;
   uint64_t holders = y->holders;
@@ -785,7 +785,7 @@ static void query_finish(query_t *y, long cycle) {
     } else {
       l->dir_state = DIR_S;
     }
-    if (large_build && popcount64(sharers) > 4) {
+    if (large_build && popcount64(sharers) > 2) {
       l->dir_coarse = 1;
       for (int a = 0; a < 64; a++)
         if ((sharers >> a) & 1) l->dir_groups |= 1u << (a / 4);
