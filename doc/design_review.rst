@@ -4,8 +4,11 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and were given only
 the requirements and the plan. Each worked concrete cases through it step by step and reported
 only faults that a failing case shows. A second review of the plan later added six cases, and the
-protocol models added their own. This table keeps every finding with its fix and the test or run
-that covers it. A finding whose test is not written yet says so.
+protocol models added their own. The recovery rules were then amended (lost-line count, LOST reuse,
+recovery trackers, failed-owner rules) and reviewed twice in the same way, once as a plan (rows 27
+to 30) and once as the specification that the RTL implements (rows 31 to 37). This table keeps
+every finding with its fix and the test or run that covers it. A finding whose test is not written
+yet says so.
 
 Findings
 --------
@@ -212,3 +215,39 @@ Findings
        allocating because of lost tags.
      - ``make model`` (both models); ``top_all_lost``, ``top_large_all_lost``, ``top_lost_reuse``,
        ``top_large_lost_reuse``
+   * - 27
+     - Small build, one QUERY context. Every way of set S is UNKNOWN and unheld. A miss takes the
+       context, finds no holder, waits for a way and posts one UNKNOWN way; the recovery of that
+       way needs the context, which the waiting request still holds.
+     - hang
+     - The context is freed as soon as every answer is in. The tracker keeps the holder set and
+       owner for its replay (holders in a register file), so a request waiting for a way never
+       holds a context.
+     - ``make model`` (pipeline model, fault run with the context held); ``top_all_lost``;
+       recovery unit bench ``trk_rcv_small``
+   * - 28
+     - Ways 3 and 7 are LOST. Line B is rebuilt into way 7; way 3's tag word then fails and is
+       rebuilt from a parity word that did not cover the lost flag, so way 3 comes back as an
+       ordinary valid way, the set leaves broadcast mode, and a GETX for an M line of another agent
+       misses and is granted M from stale memory.
+     - data corruption
+     - The parity word XORs the whole tag word, lost flag included. A tag word that cannot be
+       rebuilt makes its way LOST, and a state-word error leaves a LOST way LOST.
+     - ``make model`` (message model, fault run without the lost flag); ``top_lost_count``;
+       pipeline unit tests
+   * - 29
+     - Agent 5 holds A in M in a broadcast-mode set and is declared failed. Software clears its
+       failed bit, a GETS for A finds no owner and no failed agent, nothing is poisoned, and the
+       requester gets stale memory in E.
+     - data corruption
+     - The failed-agent mask is cleared only by a reset of the slice. FAILED_LO and FAILED_HI are
+       read-only.
+     - ``top_regs_failed``, ``top_large_regs_failed``; ``make model`` (message model, fault run)
+   * - 30
+     - The injection registers could not damage two tag words of one set, the parity word with
+       LOST ways present, or reach the lost-line count, so none of the amended logic was reachable
+       from the ports.
+     - coverage hole
+     - INJ_CTRL.WORD 3 damages the tag words of two ways of one row in one write.
+     - ``top_ue_tag_two``, ``top_lost_pair``, ``top_lost_count`` and their large-build copies;
+       ``top_dmg_random_*``
