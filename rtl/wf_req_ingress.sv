@@ -515,16 +515,21 @@ module wf_req_ingress
     end
   end
 
-  // A recovery allocation drives alloc_req_o, so the op is taken from there.
   always_ff @(posedge clk_i) begin
     if (admit_new || rcv_admit) begin
-      new_op_q       <= '0;
-      new_op_q.kind  <= OP_REQ;
-      new_op_q.trk   <= alloc_trk_o;
-      new_op_q.op    <= alloc_req_o.op;
-      new_op_q.agent <= alloc_req_o.src;
-      new_op_q.txn   <= alloc_req_o.txn;
-      new_op_q.addr  <= line_local(alloc_req_o.addr);
+      new_op_q      <= '0;
+      new_op_q.kind <= OP_REQ;
+      if (rcv_turn_q) begin
+        new_op_q.trk  <= rcv_pick;
+        new_op_q.op   <= REQ_RCV;
+        new_op_q.addr <= rcv_req_addr_i;
+      end else begin
+        new_op_q.trk   <= gen_pick;
+        new_op_q.op    <= admit_req.op;
+        new_op_q.agent <= admit_req.src;
+        new_op_q.txn   <= admit_req.txn;
+        new_op_q.addr  <= line_local(admit_req.addr);
+      end
     end
   end
 

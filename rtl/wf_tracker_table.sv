@@ -393,17 +393,20 @@ module wf_tracker_table
   // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
   // tracker itself on reuse, and a recovery takes the lowest free recovery tracker. The same
   // pick is made here as a one-hot mask, so the allocation reaches the entries without an
-  // encode and decode of alloc_trk_i.
+  // encode and decode of alloc_trk_i. A recovery is told apart by its tracker index, because
+  // alloc_kind_i settles late on an admission.
   trk_mask_t rcv_avail;
   trk_mask_t rcv_lowest;
+  logic rcv_alloc;
 
   assign gen_lowest = gen_free_o & ~(trk_prefix(gen_free_o) << 1);
   assign rcv_avail  = free & RcvMask;
   assign rcv_lowest = rcv_avail & ~(trk_prefix(rcv_avail) << 1);
   assign rcv_free_o = rcv_avail[RcvTrkBase+:NumRcvTrk];
+  assign rcv_alloc  = RcvMask[alloc_trk_i];
 
   always_comb begin
-    if (alloc_kind_i == ALLOC_RCV) begin
+    if (rcv_alloc) begin
       alloc_slot = rcv_lowest;
     end else if (alloc_reuse_i) begin
       alloc_slot = trk_decode(1'b1, trk_t'(rel_idx_o));

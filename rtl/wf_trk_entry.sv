@@ -555,11 +555,15 @@ module wf_trk_entry
       cpl_d     = CPL_NONE;
       grant_d   = GRANT_I;
       parked_d  = 1'b0;
-      unique case (alloc_kind_i)
-        ALLOC_NEW, ALLOC_RCV: phase_d = PH_ENTRANCE;
-        ALLOC_HANDOFF:        phase_d = PH_RPL_READY;
-        default:              phase_d = PH_ERROR;
-      endcase
+      if (IsRcv) begin
+        phase_d = PH_ENTRANCE;
+      end else begin
+        unique case (alloc_kind_i)
+          ALLOC_NEW:     phase_d = PH_ENTRANCE;
+          ALLOC_HANDOFF: phase_d = PH_RPL_READY;
+          default:       phase_d = PH_ERROR;
+        endcase
+      end
     end
 
     // Every new transaction starts with clean progress flags. A read whose owner has failed
