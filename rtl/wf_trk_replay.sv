@@ -115,7 +115,7 @@ module wf_trk_replay
   // and read when its rebuild replay is loaded. Its output holds until the next read, which
   // only comes with the next load of the replay register.
   logic rbld_take;
-  trk_t rbld_idx;
+  trk_t rbld_idx_q;
   agent_mask_t holders_rdata;
   logic [NumTrk-1:0] owner_valid_q;
   agent_t [NumTrk-1:0] owner_q;
@@ -130,7 +130,7 @@ module wf_trk_replay
       .waddr_i(qry_done_trk_i),
       .wdata_i(qry_holders_i),
       .re_i   (rbld_take),
-      .raddr_i(rbld_idx),
+      .raddr_i(rbld_idx_q),
       .rdata_o(holders_rdata)
   );
 
@@ -142,10 +142,43 @@ module wf_trk_replay
     end
   end
 
-  // REPLAY
-  // Rebuild replays go first, then round robin over the trackers ready to replay.
+  // REBUILD CANDIDATE
+  // The next rebuild replay is picked a cycle ahead, so the replay path only checks that its
+  // tracker still asks. A tracker sent back by a victim race drops out and is picked again.
   logic rbld_arb_valid;
   trk_mask_t rbld_gnt;
+  trk_t rbld_arb_idx;
+  logic rbld_pend_q;
+  logic rbld_ok;
+  logic rbld_load;
+
+  wf_rr_arb #(
+      .N(NumTrk)
+  ) u_rbld_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (rebuild_req_i & ~trk_decode(rbld_pend_q, rbld_idx_q)),
+      .advance_i(rbld_load),
+      .valid_o  (rbld_arb_valid),
+      .gnt_o    (rbld_gnt),
+      .idx_o    (rbld_arb_idx)
+  );
+
+  assign rbld_ok   = rbld_pend_q && rebuild_req_i[rbld_idx_q];
+  assign rbld_load = !rbld_ok || rbld_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rbld_pend_q <= 1'b0;
+      rbld_idx_q  <= '0;
+    end else if (rbld_load) begin
+      rbld_pend_q <= rbld_arb_valid;
+      rbld_idx_q  <= rbld_arb_idx;
+    end
+  end
+
+  // REPLAY
+  // Rebuild replays go first, then round robin over the trackers ready to replay.
   logic rpl_arb_valid;
   trk_mask_t rpl_gnt;
   trk_t rpl_idx;
@@ -157,31 +190,19 @@ module wf_trk_replay
 
   wf_rr_arb #(
       .N(NumTrk)
-  ) u_rbld_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rebuild_req_i),
-      .advance_i(rbld_take),
-      .valid_o  (rbld_arb_valid),
-      .gnt_o    (rbld_gnt),
-      .idx_o    (rbld_idx)
-  );
-
-  wf_rr_arb #(
-      .N(NumTrk)
   ) u_rpl_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (rpl_req_i),
-      .advance_i(rpl_take && !rbld_arb_valid),
+      .advance_i(rpl_take && !rbld_ok),
       .valid_o  (rpl_arb_valid),
       .gnt_o    (rpl_gnt),
       .idx_o    (rpl_idx)
   );
 
-  assign rpl_take   = (rbld_arb_valid || rpl_arb_valid) && (!rpl_valid_q || rpl_ready_i);
-  assign rbld_take  = rpl_take && rbld_arb_valid;
-  assign rpl_pick   = rbld_arb_valid ? rbld_idx : rpl_idx;
+  assign rpl_take   = (rbld_ok || rpl_arb_valid) && (!rpl_valid_q || rpl_ready_i);
+  assign rbld_take  = rpl_take && rbld_ok;
+  assign rpl_pick   = rbld_ok ? rbld_idx_q : rpl_idx;
   assign rpl_load_o = trk_decode(rpl_take, rpl_pick);
 
   always_comb begin
@@ -194,9 +215,9 @@ module wf_trk_replay
     rpl_d.addr  = addr_i[rpl_pick];
     if (rbld_take) begin
       rpl_d.kind                = OP_REBUILD;
-      rpl_d.rebuild_owner_valid = owner_valid_q[rbld_idx];
-      rpl_d.rebuild_owner       = owner_q[rbld_idx];
-      rpl_d.rebuild_owner_dirty = owner_dirty_q[rbld_idx];
+      rpl_d.rebuild_owner_valid = owner_valid_q[rbld_idx_q];
+      rpl_d.rebuild_owner       = owner_q[rbld_idx_q];
+      rpl_d.rebuild_owner_dirty = owner_dirty_q[rbld_idx_q];
     end
   end
 
@@ -229,8 +250,8 @@ module wf_trk_replay
   `WF_ASSERT(a_rpl_stable, rpl_valid_o && !rpl_ready_i |=> rpl_valid_o && $stable(rpl_op_o))
   `WF_ASSERT_NEVER(a_qry_no_ctx, qry_done_valid_i && !(|ctx_done))
   `WF_ASSERT_NEVER(a_ctx_free_idle, qry_take && ctx_busy_q[ctx_free_idx])
-  `WF_ASSERT_NEVER(a_rbld_read_write, rbld_take && qry_done_valid_i && rbld_idx == qry_done_trk_i)
-  `WF_ASSERT_NEVER(a_rbld_not_waiting, rbld_take && qry_wait_i[rbld_idx])
+  `WF_ASSERT_NEVER(a_rbld_read_write, rbld_take && qry_done_valid_i && rbld_idx_q == qry_done_trk_i)
+  `WF_ASSERT_NEVER(a_rbld_not_waiting, rbld_take && qry_wait_i[rbld_idx_q])
 
   // Only a tracker waiting for its QUERY answers holds a context.
   for (genvar c = 0; c < NumCtx; c++) begin : g_ctx_assert
