@@ -317,9 +317,13 @@ module tb_trk_rcv;
     return r;
   endfunction
 
-  assign rpl_ready = 1'b1;
-  assign new_op_ready = !rpl_valid;
-  assign issue_valid = rpl_valid || new_op_valid;
+  // The entrance stalls one cycle in three, so ops wait in the replay and op registers.
+  logic pipe_ready;
+
+  assign pipe_ready = cycle % 3 != 0;
+  assign rpl_ready = pipe_ready;
+  assign new_op_ready = pipe_ready && !rpl_valid;
+  assign issue_valid = pipe_ready && (rpl_valid || new_op_valid);
   assign issue_trk = rpl_valid ? rpl_op.trk : new_op.trk;
 
   always @(posedge clk or negedge rst_n) begin
