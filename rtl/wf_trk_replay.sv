@@ -44,6 +44,24 @@ module wf_trk_replay
     return onehot;
   endfunction
 
+  function automatic trk_t trk_first(trk_mask_t value);
+    trk_mask_t acc;
+    trk_mask_t lowest;
+    trk_t idx;
+    acc = value;
+    for (int unsigned shift = 1; shift < NumTrk; shift = shift << 1) begin
+      acc = acc | (acc << shift);
+    end
+    lowest = value & ~(acc << 1);
+    idx = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      if (lowest[t]) begin
+        idx = idx | trk_t'(t);
+      end
+    end
+    return idx;
+  endfunction
+
   // QUERY CONTEXTS
   // A context is held from the QUERY start until every answer is in, so a tracker that waits
   // for a way after its rebuild holds none.
@@ -145,35 +163,22 @@ module wf_trk_replay
   // REBUILD CANDIDATE
   // The next rebuild replay is picked a cycle ahead, so the replay path only checks that its
   // tracker still asks. A tracker sent back by a victim race drops out and is picked again.
-  logic rbld_arb_valid;
-  trk_mask_t rbld_gnt;
-  trk_t rbld_arb_idx;
+  // The lowest tracker is picked, and a candidate keeps its place until it is taken, so none
+  // starves.
+  trk_mask_t rbld_next;
   logic rbld_pend_q;
   logic rbld_ok;
-  logic rbld_load;
 
-  wf_rr_arb #(
-      .N(NumTrk)
-  ) u_rbld_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rebuild_req_i & ~trk_decode(rbld_pend_q, rbld_idx_q)),
-      .advance_i(rbld_load),
-      .valid_o  (rbld_arb_valid),
-      .gnt_o    (rbld_gnt),
-      .idx_o    (rbld_arb_idx)
-  );
-
+  assign rbld_next = rebuild_req_i & ~trk_decode(rbld_pend_q, rbld_idx_q);
   assign rbld_ok   = rbld_pend_q && rebuild_req_i[rbld_idx_q];
-  assign rbld_load = !rbld_ok || rbld_take;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rbld_pend_q <= 1'b0;
       rbld_idx_q  <= '0;
-    end else if (rbld_load) begin
-      rbld_pend_q <= rbld_arb_valid;
-      rbld_idx_q  <= rbld_arb_idx;
+    end else if (!rbld_ok || rbld_take) begin
+      rbld_pend_q <= |rbld_next;
+      rbld_idx_q  <= trk_first(rbld_next);
     end
   end
 
@@ -259,6 +264,6 @@ module wf_trk_replay
   end
 
   logic unused;
-  assign unused = ^{rpl_gnt, rbld_gnt};
+  assign unused = ^rpl_gnt;
 
 endmodule
