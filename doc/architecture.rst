@@ -73,7 +73,10 @@ Request ingress (``wf_req_ingress``)
    When the last holder of a line releases it, the oldest waiter for that line takes the line
    with its set and way in the same cycle. A general tracker passes itself to that waiter.
    Otherwise the waiter takes a free general tracker, else the hand-off tracker, else it keeps
-   the line without a tracker and has priority for the next tracker that frees.
+   the line without a tracker and has priority for the next tracker that frees. A line posted for
+   recovery is looked up on the WB class's CAM port in a cycle of its own, alternating with request
+   cycles while a recovery tracker is free. A held line is dropped, and a free one takes a
+   recovery tracker and enters the CAM as its holder.
 
 Tracker table (``wf_tracker_table``)
    All trackers run in parallel. Each holds its request, set and way, phase, and flags for
@@ -192,6 +195,10 @@ fakeregfile macros. Each row is written whole, because the macros have no write 
      - two 256-bit beats per line
      - 32 x 256, six 32x46 register files
      - 16 x 256, six 32x46 register files
+   * - Rebuilt holders
+     - holder set of a recovery, per tracker
+     - 64 x 64, one 64x64 register file
+     - 32 x 16, one 32x46 register file
 
 The parity word of a set is the XOR of the tag word (valid, lost and tag) of every way, with a
 4-bit saturating lost-line count beside it. It lets the pipeline rebuild one way's tag after an
