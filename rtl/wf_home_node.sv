@@ -148,6 +148,7 @@ module wf_home_node
   // SNOOP SIGNALS
   trk_mask_t                             snp_hold;
   logic          [NumHomeIdx-1:0][EpochW-1:0] epochs;
+  agent_t        [NumHomeIdx-1:0]             expect_agents;
   trk_mask_t                             owner_fwded;
   trk_mask_t                             owner_nodata;
   trk_mask_t                             binv_dirty;
@@ -212,6 +213,7 @@ module wf_home_node
     .rst_ni            (rst_n),
     .slice_id_i        (slice_id_i),
     .init_done_i       (init_done),
+    .failed_mask_i     (failed_mask),
     .req_valid_i       (req_valid_i),
     .req_i             (req_i),
     .req_crd_rtn_o     (req_crd_rtn_o),
@@ -268,6 +270,7 @@ module wf_home_node
     .rel_idx_o         (rel_idx),
     .rel_fast_o        (rel_fast),
     .holder_waiter_i   (holder_waiter),
+    .rcv_leave_i       (rcv_req_ready),
     .move_valid_o      (move_valid),
     .move_trk_o        (move_trk),
     .move_cw_o         (move_cw),
@@ -282,6 +285,7 @@ module wf_home_node
     .res_valid_i       (res_valid),
     .res_i             (res),
     .epochs_o          (epochs),
+    .agents_o          (expect_agents),
     .snp_hold_o        (snp_hold),
     .owner_fwded_i     (owner_fwded),
     .owner_nodata_i    (owner_nodata),
@@ -379,6 +383,7 @@ module wf_home_node
     .res_i             (res),
     .snp_hold_i        (snp_hold),
     .epochs_i          (epochs),
+    .agents_i          (expect_agents),
     .failed_mask_i     (failed_mask),
     .timeout_cycles_i  (snoop_timeout_cycles),
     .owner_fwded_o     (owner_fwded),
@@ -410,6 +415,7 @@ module wf_home_node
     .slice_id_i        (slice_id_i),
     .init_done_i       (init_done),
     .epochs_i          (epochs),
+    .agents_i          (expect_agents),
     .dat_in_valid_i    (dat_in_valid_i),
     .dat_in_i          (dat_in_i),
     .dat_in_crd_rtn_o  (dat_in_crd_rtn_o),

@@ -13,6 +13,7 @@ module wf_mem_path
     input slice_id_t                              slice_id_i,
     input logic                                   init_done_i,
     input logic      [NumHomeIdx-1:0][EpochW-1:0] epochs_i,
+    input agent_t    [NumHomeIdx-1:0]             agents_i,
 
     // DAT IN
     input  logic         dat_in_valid_i,
@@ -211,6 +212,7 @@ module wf_mem_path
       .slice_id_i       (slice_id_i),
       .init_done_i      (init_done_i),
       .epochs_i         (epochs_i),
+      .agents_i         (agents_i),
       .dat_in_valid_i   (dat_in_valid_i),
       .dat_in_i         (dat_in_i),
       .dat_in_crd_rtn_o (dat_in_crd_rtn_o),

@@ -12,6 +12,7 @@ module wf_req_ingress
     // verilator lint_on SYNCASYNCNET
     input  slice_id_t                                slice_id_i,
     input  logic                                     init_done_i,
+    input  agent_mask_t                              failed_mask_i,
     // REQ channel
     input  logic                                     req_valid_i,
     input  req_flit_t                                req_i,
@@ -264,6 +265,7 @@ module wf_req_ingress
   logic block_alloc;
   logic op_reg_free;
   logic [NumReqClasses-1:0] head_bad;
+  logic [NumReqClasses-1:0] head_failed;
   logic [NumReqClasses-1:0] head_held;
   logic [NumReqClasses-1:0] head_ok;
   logic [NumReqClasses-1:0][WaitDepth-1:0] wq_hit;
@@ -282,7 +284,10 @@ module wf_req_ingress
       for (int unsigned w = 0; w < WaitDepth; w++) begin
         wq_hit[c][w] = wq_valid[w] && line_local(wq_req[w].addr) == lookup_line[c];
       end
-      head_bad[c]  = line_slice(head[c].addr) != slice_id_i || head[c].op > REQ_PUTX;
+      // A read from a failed agent is refused, because no snoop of another request covers it.
+      head_failed[c] = failed_mask_i[head[c].src] && head[c].op < REQ_PUTX;
+      head_bad[c] = line_slice(head[c].addr) != slice_id_i || head[c].op > REQ_PUTX ||
+          head_failed[c];
       head_held[c] = (|cam_match[c]) || (|wq_hit[c]);
       if (!head_valid[c] || rcv_turn_q) begin
         head_ok[c] = 1'b0;
@@ -558,15 +563,18 @@ module wf_req_ingress
     end
   end
 
-  // The syndrome holds the opcode in [2:0] and a slice mismatch in bit 3.
+  // The syndrome holds the opcode in [2:0], a slice mismatch in bit 3 and a failed requester
+  // in bit 4.
   always_ff @(posedge clk_i) begin
     if (admit_bad) begin
-      err_q          <= '0;
-      err_q.cls      <= ERR_REQ;
-      err_q.syndrome <= {4'b0, line_slice(admit_req.addr) != slice_id_i, 3'(admit_req.op)};
-      err_q.addr     <= admit_req.addr;
-      err_q.agent    <= admit_req.src;
-      err_q.idx      <= home_idx_t'(gen_pick);
+      err_q <= '0;
+      err_q.cls <= ERR_REQ;
+      err_q.syndrome <= {
+        3'b0, head_failed[class_sel], line_slice(admit_req.addr) != slice_id_i, 3'(admit_req.op)
+      };
+      err_q.addr <= admit_req.addr;
+      err_q.agent <= admit_req.src;
+      err_q.idx <= home_idx_t'(gen_pick);
     end
   end
 
@@ -606,6 +614,9 @@ module wf_req_ingress
       alloc_valid_o && (alloc_kind_o == ALLOC_NEW || alloc_kind_o == ALLOC_ERROR) && alloc_trk_o >= trk_t'(NumGenTrk))
   `WF_ASSERT_NEVER(a_rcv_uses_rcv,
                    alloc_valid_o && alloc_kind_o == ALLOC_RCV && alloc_trk_o < trk_t'(RcvTrkBase))
+  `WF_ASSERT_NEVER(
+      a_failed_read_admitted,
+      (admit_new || admit_held) && failed_mask_i[admit_req.src] && admit_req.op < REQ_PUTX)
   `WF_ASSERT_NEVER(a_rcv_turn_admit, rcv_turn_q && fifo_pop != '0)
   `WF_ASSERT_NEVER(a_rcv_ready_unseen, rcv_req_ready_o && !rcv_req_valid_i)
   `WF_ASSERT_NEVER(a_reuse_general, alloc_reuse_o && rel_idx_i >= home_idx_t'(NumGenTrk))

@@ -30,6 +30,7 @@ module wf_snoop_unit
     // verilator lint_on UNUSEDSIGNAL
     input trk_mask_t                                snp_hold_i,
     input logic        [NumHomeIdx-1:0][EpochW-1:0] epochs_i,
+    input agent_t      [NumHomeIdx-1:0]             agents_i,
     input agent_mask_t                              failed_mask_i,
     input logic        [          15:0]             timeout_cycles_i,
 
@@ -419,7 +420,7 @@ module wf_snoop_unit
   end
 
   // RESPONSE CHECK
-  logic [RspInLanes-1:0] lane_ack;  // COMP_ACK with a current epoch
+  logic [RspInLanes-1:0] lane_ack;  // COMP_ACK with a current epoch from the completed agent
   logic [RspInLanes-1:0] lane_ok;  // snoop response accepted
   logic [RspInLanes-1:0] lane_drop;
   trk_t [RspInLanes-1:0] lane_trk;
@@ -434,6 +435,7 @@ module wf_snoop_unit
       agent_t    src;
       logic      idx_valid;
       logic      epoch_ok;
+      logic      ack_src_ok;
       logic      fwd_target;
       logic      sent;
       logic      op_ok;
@@ -444,6 +446,7 @@ module wf_snoop_unit
       lane_trk[l] = trk;
       idx_valid = (idx < home_idx_t'(NumHomeIdx));
       epoch_ok = idx_valid && (epochs_i[idx_valid?idx : '0] == lane_q[l].htag.epoch);
+      ack_src_ok = agents_i[idx_valid?idx : '0] == src;
       fwd_target = fwd_valid_q[trk] && (fwd_agent_q[trk] == src);
       sent = fwd_target ? !fwd_todo_q[trk] : !mask_todo_q[trk];
       case (kind_q[trk])
@@ -464,8 +467,8 @@ module wf_snoop_unit
       end
       if (lane_valid_q[l]) begin
         if (lane_q[l].op == RSP_COMP_ACK) begin
-          lane_ack[l]  = epoch_ok;
-          lane_drop[l] = !epoch_ok;
+          lane_ack[l]  = epoch_ok && ack_src_ok;
+          lane_drop[l] = !lane_ack[l];
         end else begin
           lane_ok[l] = (idx < home_idx_t'(NumTrk)) && epoch_ok && pending_q[trk][src] && sent &&
               op_ok && !duplicate;
@@ -795,6 +798,10 @@ module wf_snoop_unit
   end
   for (genvar l = 0; l < RspInLanes; l++) begin : g_lane_check
     `WF_COVER(FailedAnswerTaken_C, lane_ok[l] && failed_mask_i[lane_q[l].src])
+    `WF_ASSERT_NEVER(AckOtherAgent_A,
+                     lane_ack[l] && (agents_i[lane_q[l].htag.idx] != lane_q[l].src))
+    `WF_ASSERT_NEVER(AckOldEpoch_A,
+                     lane_ack[l] && (epochs_i[lane_q[l].htag.idx] != lane_q[l].htag.epoch))
   end
 
 endmodule

@@ -30,6 +30,7 @@ module wf_tracker_table
     output home_idx_t                                  rel_idx_o,
     output logic          [NumHomeIdx-1:0]             rel_fast_o,
     input  logic          [NumHomeIdx-1:0]             holder_waiter_i,
+    input  logic                                       rcv_leave_i,
     output logic          [           1:0]             move_valid_o,
     output trk_t          [           1:0]             move_trk_o,
     output logic          [           1:0][   CwW-1:0] move_cw_o,
@@ -45,6 +46,7 @@ module wf_tracker_table
     input  logic                                       res_valid_i,
     input  sf_result_t                                 res_i,
     output logic          [NumHomeIdx-1:0][EpochW-1:0] epochs_o,
+    output agent_t        [NumHomeIdx-1:0]             agents_o,
     // snoop unit
     output trk_mask_t                                  snp_hold_o,
     input  trk_mask_t                                  owner_fwded_i,
@@ -450,21 +452,25 @@ module wf_tracker_table
   // simply replays again. The release flags are registered and hashed in the next cycle, when
   // the releasing entry still holds its set, because an entry freed by a release is written
   // again one cycle later at the earliest. A recovery tracker that retires wakes every set,
-  // because the request that posted its line may wait in any of them.
+  // because the request that posted its line may wait in any of them. So does a line leaving
+  // the RAS queue, because a post refused by the full queue is only made again on a replay.
   trk_mask_t trk_set_rel_q;
   logic [NumCw-1:0] cw_set_rel_q;
+  logic rcv_leave_q;
   logic [NumHash-1:0] set_hash;
   logic rcv_wake;
 
-  assign rcv_wake = |(trk_set_rel_q & RcvMask);
+  assign rcv_wake = (|(trk_set_rel_q & RcvMask)) || rcv_leave_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trk_set_rel_q <= '0;
       cw_set_rel_q  <= '0;
+      rcv_leave_q   <= 1'b0;
     end else begin
       trk_set_rel_q <= trk_set_rel;
       cw_set_rel_q  <= cw_set_rel;
+      rcv_leave_q   <= rcv_leave_i;
     end
   end
 
@@ -524,6 +530,11 @@ module wf_tracker_table
   end
 
   assign epochs_o = epoch_q;
+
+  // EXPECTED AGENTS
+  // Both sources are request registers written at allocation, so the consumers compare against
+  // flops.
+  assign agents_o = {cw_agent, agent};
 
   // RELEASE WITH HAND-OFF
   // The chosen index is registered, so rel_valid_o reaches the ingress hand-off from a flop.
@@ -877,6 +888,7 @@ module wf_tracker_table
   );
 
   // ASSERTIONS
+  `WF_ASSERT(a_rcv_leave_wakes, rcv_leave_i |=> (&set_hit))
   `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free) != '0)
   `WF_ASSERT_NEVER(a_alloc_slot, alloc_valid_i && alloc_slot != trk_decode(1'b1, alloc_trk_i))
   `WF_ASSERT_NEVER(a_gen_free_binv, binv_avail_o && gen_free_o[binv_trk_o])

@@ -701,4 +701,12 @@ module wf_trk_entry
       !IsRcv && phase_q != PH_IDLE && phase_q != PH_ERROR && !binv_q && op_q == REQ_RCV)
   `WF_ASSERT_NEVER(a_binv_poison_owner, binv_hit && res_i.binv_poison && res_i.binv_owner_valid)
 
+  // query outcome
+  `WF_ASSERT_NEVER(
+      a_qry_owned_poison,
+      phase_q == PH_WAIT_RECOVER && qry_done_i && qry_owned_i && phase_d == PH_RCV_POISON)
+  `WF_ASSERT_NEVER(
+      a_qry_lost_unpoisoned,
+      phase_q == PH_WAIT_RECOVER && qry_done_i && !qry_owned_i && (failed_any_i || snp_to_seen) && phase_d == PH_RPL_READY)
+
 endmodule

@@ -16,6 +16,7 @@ module wf_wb_buffer
     input slice_id_t                              slice_id_i,
     input logic                                   init_done_i,
     input logic      [NumHomeIdx-1:0][EpochW-1:0] epochs_i,
+    input agent_t    [NumHomeIdx-1:0]             agents_i,
 
     // DAT IN
     input  logic         dat_in_valid_i,
@@ -179,8 +180,11 @@ module wf_wb_buffer
     end
   end
 
+  // The source must be the agent its index waits for, the PUTX requester after WB_GO or the
+  // victim's owner after BINV_DATA, because a late beat of a failed agent can match a wrapped
+  // epoch.
   assign in_ok = (in_idx < home_idx_t'(NumTrk)) && (epochs_i[in_trk] == dat_in_i.htag.epoch) &&
-      in_map_valid;
+      (agents_i[in_trk] == dat_in_i.src) && in_map_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -480,7 +484,7 @@ module wf_wb_buffer
   `WF_ASSERT_KNOWN(DatInValidKnown_A, dat_in_valid_i)
   `WF_ASSERT(
       DatInCheckCurrent_A,
-      din_valid_q |-> din_ok_q == ((din_idx < home_idx_t'(NumTrk)) && (epochs_i[din_trk] == din_q.htag.epoch) && map_valid_q[din_trk]))
+      din_valid_q |-> din_ok_q == ((din_idx < home_idx_t'(NumTrk)) && (epochs_i[din_trk] == din_q.htag.epoch) && (agents_i[din_trk] == din_q.src) && map_valid_q[din_trk]))
   `WF_ASSERT(DatInEntryCurrent_A, din_valid_q && din_ok_q |-> din_entry_q == map_entry_q[din_trk])
 
 endmodule
