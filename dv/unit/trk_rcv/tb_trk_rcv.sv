@@ -62,6 +62,8 @@ module tb_trk_rcv;
   trk_t binv_trk;
   trk_mask_t parked;
   logic [NumHomeIdx-1:0][EpochW-1:0] epochs;
+  agent_t [NumHomeIdx-1:0] expect_agents;
+  trk_mask_t snp_timeout;
   trk_mask_t snp_hold;
   trk_mask_t snp_done;
   logic [NumHomeIdx-1:0] comp_ack;
@@ -103,6 +105,7 @@ module tb_trk_rcv;
       .rst_ni           (rst_n),
       .slice_id_i       (slice_id),
       .init_done_i      (init_done),
+      .failed_mask_i    (failed_mask),
       .req_valid_i      (req_valid),
       .req_i            (req),
       .req_crd_rtn_o    (req_crd_rtn),
@@ -158,6 +161,7 @@ module tb_trk_rcv;
       .rel_idx_o        (rel_idx),
       .rel_fast_o       (rel_fast),
       .holder_waiter_i  (holder_waiter),
+      .rcv_leave_i      (rcv_req_ready),
       .move_valid_o     (move_valid),
       .move_trk_o       (move_trk),
       .move_cw_o        (move_cw),
@@ -172,12 +176,13 @@ module tb_trk_rcv;
       .res_valid_i      (res_valid),
       .res_i            (res),
       .epochs_o         (epochs),
+      .agents_o         (expect_agents),
       .snp_hold_o       (snp_hold),
       .owner_fwded_i    ('0),
       .owner_nodata_i   ('0),
       .binv_dirty_i     ('0),
       .snp_done_i       (snp_done),
-      .snp_timeout_i    ('0),
+      .snp_timeout_i    (snp_timeout),
       .comp_ack_i       (comp_ack),
       .qry_start_valid_o(qry_start_valid),
       .qry_start_trk_o  (qry_start_trk),
@@ -360,6 +365,7 @@ module tb_trk_rcv;
   } qry_log_t;
 
   answer_t answers[local_addr_t];
+  bit qry_timeout[local_addr_t];  // the QUERY of the line ends by a timeout
   qry_log_t qry_seen[$];
   qry_log_t qry_pending[$];
   int unsigned qry_delay = 8;
@@ -375,6 +381,7 @@ module tb_trk_rcv;
     if (!rst_n) begin
       for (int t = 0; t < NumTrk; t++) snp_busy[t] <= 0;
       qry_done_valid <= 1'b0;
+      snp_timeout <= '0;
     end else begin
       for (int t = 0; t < NumTrk; t++) if (snp_busy[t] != 0) snp_busy[t] <= snp_busy[t] - 1;
       if (res_valid && res.binv_valid) begin
@@ -386,9 +393,11 @@ module tb_trk_rcv;
         qry_pending.push_back('{cycle + qry_delay, qry_start_trk, qry_start_addr});
       end
       qry_done_valid <= 1'b0;
+      snp_timeout <= '0;
       if (qry_pending.size() > 0 && qry_pending[0].when <= cycle) begin
         answer_t a;
         a = answers.exists(qry_pending[0].addr) ? answers[qry_pending[0].addr] : '{'0, 0, '0, 0};
+        if (qry_timeout.exists(qry_pending[0].addr)) snp_timeout[qry_pending[0].trk] <= 1'b1;
         qry_done_valid  <= 1'b1;
         qry_done_trk    <= qry_pending[0].trk;
         qry_holders     <= a.holders;
@@ -430,6 +439,8 @@ module tb_trk_rcv;
   local_addr_t rsv_line[NumTrk];
   int unsigned rcv_outputs = 0;
   int unsigned err_events = 0;
+  int unsigned err_expected = 0;
+  err_evt_t ingress_err_seen;
 
   always_comb begin
     ar_ready = 1'b1;
@@ -486,6 +497,7 @@ module tb_trk_rcv;
         rcv_outputs++;
       end
       if (trk_err_valid || ingress_err_valid) err_events++;
+      if (ingress_err_valid) ingress_err_seen <= ingress_err;
     end
   end
 
@@ -655,21 +667,21 @@ module tb_trk_rcv;
     failed_mask = '0;
   endtask
 
-  // A line held by a request is dropped, and a recovery tracker retiring in another set wakes
-  // the request waiting for a way.
+  // A held line is dropped and wakes the request waiting for a way, and so does a line taken
+  // by a recovery tracker in another set.
   task automatic test_held_drop_and_wake();
     local_addr_t c;
     local_addr_t d;
     int unsigned allocs_before;
     int unsigned taken_before;
-    int replay;
-    start("held recovery line dropped, retirement wakes a waiting request");
+    start("held recovery line dropped, leaving lines wake a waiting request");
     c = la(7, 102);
     d = la(9, 103);
-    plans[c] = '{plan_wait(RES_WAIT_SET)};
+    plans[c] = '{plan_wait(RES_WAIT_SET), plan_wait(RES_WAIT_SET)};
     send(REQ_GETS, 1, c);
     while (count_ops(OP_REQ, c) == 0) @(posedge clk);
     repeat (PipeDepth + 4) @(posedge clk);
+    check(count_ops(OP_REQ, c) == 1, "request waits for a way");
     allocs_before = allocs.size();
     taken_before  = rcv_taken;
     rcv_queue.push_back(c);
@@ -677,14 +689,56 @@ module tb_trk_rcv;
     check(rcv_taken == taken_before + 1, "held line consumed");
     check(allocs.size() == allocs_before, "held line not allocated");
     check(rcv_free == '1, "recovery trackers stay free");
-    check(count_ops(OP_REQ, c) == 1, "waiting request not replayed yet");
+    check(count_ops(OP_REQ, c) == 2, "waiting request replayed after the drop");
     rcv_queue.push_back(d);
     drain();
-    check(count_ops(OP_REQ, c) == 2, "waiting request replayed after the recovery tracker retired");
-    replay = -1;
-    foreach (ops_seen[i]) if (ops_seen[i].op.addr == c && i > first_op(OP_REQ, c)) replay = i;
-    check(first_op(OP_REQ, d) >= 0 && replay > first_op(OP_REQ, d),
-          "replay follows the recovery lookup");
+    check(first_op(OP_REQ, d) >= 0, "recovery lookup issued");
+    check(count_ops(OP_REQ, c) == 3, "waiting request replayed after the recovery line left");
+    check(find_ar(c) >= 0, "request served");
+  endtask
+
+  // A read from a failed agent gets the error completion of a misrouted read and is logged, and
+  // a PUTX from it is served.
+  task automatic test_failed_requester();
+    local_addr_t e;
+    local_addr_t f;
+    int unsigned allocs_before;
+    int unsigned errors_before;
+    int unsigned since;
+    int idx;
+    start("read and PUTX from a failed agent");
+    e = la(16, 160);
+    f = la(16, 161);
+    failed_mask = agent_bit(5);
+    allocs_before = allocs.size();
+    errors_before = err_events;
+    since = cycle;
+    send(REQ_GETS, 5, e);
+    drain();
+    check(allocs.size() == allocs_before + 1 && allocs[allocs_before].kind == ALLOC_ERROR,
+          "read allocated as an error");
+    check(count_ops(OP_REQ, e) == 0, "filter not looked up");
+    check(find_ar(e) < 0, "memory not read");
+    check(err_events == errors_before + 1, "one error event");
+    check(ingress_err_seen.cls == ERR_REQ && ingress_err_seen.agent == agent_t'(5) &&
+            ingress_err_seen.syndrome[4], "REQ error with the failed-requester bit");
+    idx = -1;
+    foreach (dout_seen[i])
+      if (dout_seen[i].when >= since && dout_seen[i].job.dest == agent_t'(5)) idx = i;
+    check(idx >= 0, "DAT-out job sent");
+    if (idx >= 0) begin
+      check(dout_seen[idx].job.error && dout_seen[idx].job.poison &&
+              dout_seen[idx].job.grant == GRANT_I, "DAT with error, poison and grant I");
+    end
+    err_expected++;
+    plans[f] = '{plan_done(CPL_WB_STALE, 0)};
+    allocs_before = allocs.size();
+    send(REQ_PUTX, 5, f);
+    drain();
+    check(allocs.size() == allocs_before + 1 && allocs[allocs_before].kind == ALLOC_NEW,
+          "PUTX allocated as a request");
+    check(count_ops(OP_REQ, f) == 1, "PUTX looked up");
+    failed_mask = '0;
   endtask
 
   // One request more than there are QUERY contexts each recovers and then waits for a way. Every
@@ -833,6 +887,36 @@ module tb_trk_rcv;
     end
   endtask
 
+  // A QUERY that times out poisons the line only when nobody answered E, O or M.
+  task automatic test_qry_timeout(bit owner);
+    local_addr_t a;
+    int rebuild;
+    int poison;
+    start($sformatf("recovery QUERY timed out, owner %0d", owner));
+    a = la(17, 170 + owner);
+    plans[a] = '{plan_wait(RES_NEED_RECOVER), plan_done(CPL_NONE, 0)};
+    answers[a] = '{agent_bit(2) | agent_bit(3), owner, agent_t'(3), 1'b1};
+    qry_timeout[a] = 1'b1;
+    rcv_queue.push_back(a);
+    drain();
+    rebuild = first_op(OP_REBUILD, a);
+    check(rebuild >= 0, "rebuild replay");
+    if (rebuild >= 0) begin
+      check(ops_seen[rebuild].op.rebuild_holders == (agent_bit(2) | agent_bit(3)) &&
+              ops_seen[rebuild].op.rebuild_owner_valid == owner,
+            "rebuild with the answers received");
+    end
+    poison = find_poison(a);
+    if (owner) begin
+      check(find_rsv(a) < 0 && poison < 0, "line not written");
+    end else begin
+      check(find_rsv(a) >= 0 && poison >= 0, "line written poisoned");
+      if (poison >= 0 && rebuild >= 0) begin
+        check(poison_seen[poison].when < ops_seen[rebuild].when, "poison write before the rebuild");
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     slice_id = slice_id_t'(3);
@@ -855,10 +939,13 @@ module tb_trk_rcv;
     test_victim_owner_failed(1);
     test_victim_owner_failed(0);
     test_request_recovery_poison();
+    test_qry_timeout(1);
+    test_qry_timeout(0);
+    test_failed_requester();
 
     start("end");
     check(rcv_outputs == 0, "recovery trackers sent no RSP-out, DAT-out or read");
-    check(err_events == 0, "no error event logged");
+    check(err_events == err_expected, "no other error event logged");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d passed, %0d failed", passed, failed);
     $finish;
