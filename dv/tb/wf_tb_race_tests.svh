@@ -166,6 +166,59 @@
         expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
         cmd(CMD_DBG_CHECK);
       end
+      "comp_ack_wrap": begin
+        // A failed requester's COMP_ACK arrives late, after four more completions have taken its
+        // completion-wait entry and brought the entry's epoch round again, while the entry waits
+        // for the COMP_ACK of another agent. Completions in a quiet slice take the same entry.
+        // The bound is long enough for the other agent's slow COMP_ACK.
+        apb_w(RegSnpTimeout, 32'd2000);
+        agent_cfg(d, AG_LATE_DELAY, 3500);
+        agent_cfg(d, AG_MUTE_ACK, 1);
+        req(d, REQ_GETS, line);
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 4000);
+        cmd(CMD_MARK_FAILED, d);
+        for (int k = 0; k < 3; k++) req(x, REQ_GETS, ln(3300 + k, 60 + k), 0);
+        agent_cfg(y, AG_ACK_DELAY, 1500);
+        req(y, REQ_GETS, ln(3310, 70), 0);
+        wait_cycles(200);
+        quiet_point();
+        apb_expect(reg_count(ClsRspDrop), 1);
+        apb_expect(reg_count(ClsTimeout), 1);
+        expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
+        cmd(CMD_DBG_CHECK);
+      end
+      "failed_requester": begin
+        // A read from an agent already declared failed gets the error completion of a misrouted
+        // read and is logged as a REQ error.
+        apb_w(RegSnpTimeout, 32'd200);
+        agent_cfg(d, AG_MUTE_ACK, 1);
+        req(d, REQ_GETS, line);
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+        cmd(CMD_MARK_FAILED, d);
+        req(d, REQ_GETS, ln(3400, 72), 0);
+        req(y, REQ_GETS, ln(3400, 72), 0);
+        cmd(CMD_EXPECT_STATE, y, 0, ln(3400, 72), int'(ST_E));
+        apb_expect(reg_count(ClsReq), 1);
+        expected_errors = (1 << ClsTimeout) | (1 << ClsReq);
+        cmd(CMD_DBG_CHECK);
+      end
+      "timeout_query_no_owner": begin
+        // The owner of a line with a damaged state word stops answering QUERY. Nobody else
+        // answers E, O or M, so the line is written poisoned before the request reads it.
+        apb_w(RegSnpTimeout, 32'd200);
+        inject(1, 1);
+        req(d, REQ_GETX, line);
+        poll(RegInjCount, '1, 1, 200);
+        cmd(CMD_UNKNOWN, 0, 0, line);
+        agent_cfg(d, AG_MUTE_SNP, 32'h10);
+        req(r, REQ_GETS, line, 0);
+        cmd(CMD_EXPECT_POISON, r, 0, line, 1);
+        cmd(CMD_EXPECT_MEM_POISON, 0, 0, line);
+        poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+        cmd(CMD_MARK_FAILED, d);
+        expected_errors = (1 << ClsSfUe) | (1 << ClsTimeout);
+        cmd(CMD_DBG_CHECK);
+      end
       default: return 0;
     endcase
     return 1;

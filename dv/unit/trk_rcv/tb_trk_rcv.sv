@@ -720,15 +720,19 @@ module tb_trk_rcv;
     check(count_ops(OP_REQ, e) == 0, "filter not looked up");
     check(find_ar(e) < 0, "memory not read");
     check(err_events == errors_before + 1, "one error event");
-    check(ingress_err_seen.cls == ERR_REQ && ingress_err_seen.agent == agent_t'(5) &&
-            ingress_err_seen.syndrome[4], "REQ error with the failed-requester bit");
+    check(
+        ingress_err_seen.cls == ERR_REQ && ingress_err_seen.agent == agent_t'(5) &&
+            ingress_err_seen.syndrome[4],
+        "REQ error with the failed-requester bit");
     idx = -1;
     foreach (dout_seen[i])
       if (dout_seen[i].when >= since && dout_seen[i].job.dest == agent_t'(5)) idx = i;
     check(idx >= 0, "DAT-out job sent");
     if (idx >= 0) begin
-      check(dout_seen[idx].job.error && dout_seen[idx].job.poison &&
-              dout_seen[idx].job.grant == GRANT_I, "DAT with error, poison and grant I");
+      check(
+          dout_seen[idx].job.error && dout_seen[idx].job.poison &&
+              dout_seen[idx].job.grant == GRANT_I,
+          "DAT with error, poison and grant I");
     end
     err_expected++;
     plans[f] = '{plan_done(CPL_WB_STALE, 0)};
@@ -902,8 +906,8 @@ module tb_trk_rcv;
     rebuild = first_op(OP_REBUILD, a);
     check(rebuild >= 0, "rebuild replay");
     if (rebuild >= 0) begin
-      check(ops_seen[rebuild].op.rebuild_holders == (agent_bit(2) | agent_bit(3)) &&
-              ops_seen[rebuild].op.rebuild_owner_valid == owner,
+      check(ops_seen[rebuild].op.rebuild_holders == (agent_bit(2) | agent_bit(3
+            )) && ops_seen[rebuild].op.rebuild_owner_valid == owner,
             "rebuild with the answers received");
     end
     poison = find_poison(a);
