@@ -180,9 +180,8 @@ module wf_wb_buffer
     end
   end
 
-  // The source must be the agent its index waits for, the PUTX requester after WB_GO or the
-  // victim's owner after BINV_DATA, because a late beat of a failed agent can match a wrapped
-  // epoch.
+  // The beat must also come from the agent its index waits for, because a late beat of a failed
+  // agent can match a wrapped epoch.
   assign in_ok = (in_idx < home_idx_t'(NumTrk)) && (epochs_i[in_trk] == dat_in_i.htag.epoch) &&
       (agents_i[in_trk] == dat_in_i.src) && in_map_valid;
 
