@@ -77,7 +77,7 @@ c   Class          Event
 === ============== ===============================================================
 0   SF_CE          corrected filter ECC error
 1   SF_UE          uncorrectable filter ECC error
-2   REQ            misrouted request or reserved opcode
+2   REQ            misrouted request, reserved opcode, or read from a failed agent
 3   RSP_DROP       stale, unknown or unexpected response dropped
 4   TIMEOUT        snoop or writeback-data timeout
 5   AXI_RD         AXI read error response
@@ -258,7 +258,9 @@ CAP_ADDR_LO.ADDR     31:0    RO     0       line address [31:0] (PA[37:6])
 CAP_ADDR_HI.ADDR     9:0     RO     0       line address [41:32] (PA[47:38])
 ==================== ======= ====== ======= ==============================================
 
-The unit that reports an error fills only the fields that apply to it. The others hold what that
+For class REQ, CAP_LOC.SYNDROME holds the request's opcode in bits 2:0, a slice mismatch in bit 3
+and a read from a failed agent in bit 4. The unit that reports an error fills only the fields that
+apply to it. The others hold what that
 unit drove, normally 0.
 
 Interrupt

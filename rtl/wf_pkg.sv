@@ -341,7 +341,7 @@ package wf_pkg;
   typedef enum logic [3:0] {
     ERR_SF_CE       = 4'd0,  // corrected filter ECC error
     ERR_SF_UE       = 4'd1,  // uncorrectable filter ECC error
-    ERR_REQ         = 4'd2,  // misrouted request or reserved opcode
+    ERR_REQ         = 4'd2,  // misrouted request, reserved opcode or failed requester
     ERR_RSP_DROP    = 4'd3,  // stale, unknown or unexpected response
     ERR_TIMEOUT     = 4'd4,  // snoop or writeback-data timeout, agent declared failed
     ERR_AXI_RD      = 4'd5,
