@@ -1,18 +1,25 @@
 const
   AGENT_COUNT: 3;
   LINE_COUNT: 2;
+  WAY_COUNT: 2;                    -- filter ways of the one set
+  LOST_MAX: 2;                     -- saturated lost-line count (15 in the design)
   STATE_ERRORS: true;              -- uncorrectable state-word errors, one damaged way at a time
-  TAG_ERRORS: true;                -- uncorrectable tag-word errors that leave a LOST way
+  TAG_ERRORS: true;                -- tag words that cannot be rebuilt, leaving a LOST way
+  PARITY_ERRORS: true;             -- uncorrectable parity-word errors
+  DAMAGE_LIMIT: 1;                 -- UNKNOWN and LOST ways at one time
   FAILURE_LIMIT: 1;                -- agents that may stop answering
   READ_LIMIT: 2;                   -- GETS, GETX and UPG outstanding in the system
   REQUEST_LIMIT: 2;                -- all requests outstanding in the system
   RESPONSE_DELAY: false;           -- snoop answers wait in RSP in
   STALE_QUERY_ANSWER: false;       -- fault: a taken copy answers QUERY from its PUTX
+  LOST_OUTSIDE_PARITY: false;      -- fault: a LOST way's tag word is rebuilt as an ordinary way
+  SOFTWARE_CLEAR: false;           -- fault: software clears a failed agent, which rejoins empty
 
 type
   Agent: scalarset(AGENT_COUNT);
   Line: scalarset(LINE_COUNT);
-  Way: 0..1;                       -- way 1 is only ever LOST or a line recovered from it
+  Way: scalarset(WAY_COUNT);
+  LostCount: 0..LOST_MAX;
   FailureCount: 0..FAILURE_LIMIT;
 
   CacheState: enum { CS_I, CS_S, CS_E, CS_O, CS_M };
@@ -21,7 +28,7 @@ type
   ResponseIn: enum { RI_NONE, RI_FWDED, RI_NODATA, RI_INV_ACK, RI_BINV_ACK, RI_QUERY, RI_COMP_ACK };
   ResponseOut: enum { RO_NONE, RO_COMP, RO_COMP_UPG, RO_WB_GO, RO_WB_STALE };
   DataInKind: enum { DI_NONE, DI_WB, DI_BINV };
-  FilterState: enum { FS_INVALID, FS_S, FS_EM, FS_O, FS_UNKNOWN, FS_LOST };
+  FilterState: enum { FS_INVALID, FS_S, FS_EM, FS_O, FS_UNKNOWN, FS_LOST, FS_STRAY };
   Phase: enum { PH_IDLE, PH_QUERY, PH_REPLAY, PH_SNOOP, PH_ACK, PH_WB, PH_BINV };
 
   Entry: record
@@ -91,6 +98,7 @@ var
   copies: array[Agent] of array[Line] of Copy;
   memory: array[Line] of Memory;
   filter: array[Way] of Entry;
+  lostCount: LostCount;                     -- saturating count in the parity word
   trackers: array[Line] of Tracker;
   failed: array[Agent] of boolean;          -- agent has stopped
   failedMask: array[Agent] of boolean;      -- home has timed it out
@@ -148,9 +156,18 @@ begin
   e.owner := a;
 end;
 
+function Tagged(w: Way): boolean;
+begin
+  return filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O
+    | filter[w].state = FS_UNKNOWN;
+end;
+
 function Matches(w: Way; l: Line): boolean;
 begin
-  return filter[w].state != FS_INVALID & filter[w].state != FS_LOST & filter[w].tag = l;
+  if Tagged(w) then
+    return filter[w].tag = l;
+  endif;
+  return false;
 end;
 
 function Present(l: Line): boolean;
@@ -163,16 +180,58 @@ begin
   return exists w: Way do filter[w].state = FS_LOST end;
 end;
 
--- Only way 0 takes new lines. An UNKNOWN or busy victim is not eligible.
-function Allocatable(): boolean;
+function LostWays(): 0..WAY_COUNT;
+var
+  count: 0..WAY_COUNT;
 begin
-  if filter[0].state = FS_INVALID then
+  count := 0;
+  for w: Way do
+    if filter[w].state = FS_LOST then
+      count := count + 1;
+    endif;
+  end;
+  return count;
+end;
+
+function Broadcast(): boolean;
+begin
+  return LostPresent() | lostCount > 0;
+end;
+
+function InvalidPresent(): boolean;
+begin
+  return exists w: Way do filter[w].state = FS_INVALID end;
+end;
+
+-- A way is held while a tracker works on its line. LOST ways are never held,
+-- because every write of the model is made in one step.
+function Eligible(w: Way): boolean;
+begin
+  if filter[w].state = FS_STRAY then
     return true;
   endif;
-  if filter[0].state = FS_UNKNOWN | filter[0].state = FS_LOST then
-    return false;
+  if filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O then
+    return trackers[filter[w].tag].phase = PH_IDLE;
   endif;
-  return trackers[filter[0].tag].phase = PH_IDLE;
+  return false;
+end;
+
+-- Allocation order: an invalid way, then a LOST way, then any eligible
+-- victim (the PLRU is left free).
+function AllocationChoice(w: Way): boolean;
+begin
+  if InvalidPresent() then
+    return filter[w].state = FS_INVALID;
+  endif;
+  if LostPresent() then
+    return filter[w].state = FS_LOST;
+  endif;
+  return Eligible(w);
+end;
+
+function Allocatable(): boolean;
+begin
+  return exists w: Way do AllocationChoice(w) end;
 end;
 
 function RequestCount(reads: boolean): 0..AGENT_COUNT * LINE_COUNT;
@@ -315,6 +374,10 @@ procedure Evict(w: Way);
 var
   victim: Line;
 begin
+  if filter[w].state = FS_STRAY then
+    ClearEntry(filter[w]);
+    return;
+  endif;
   victim := filter[w].tag;
   assert trackers[victim].phase = PH_IDLE "victim line busy";
   undefine trackers[victim];
@@ -448,28 +511,38 @@ begin
   endif;
 end;
 
-procedure Allocate(l: Line; op: RequestOp; r: Agent);
+-- A LOST way is taken without a snoop, and the line it stood for joins the
+-- count.
+procedure TakeWay(w: Way);
+begin
+  if filter[w].state = FS_LOST then
+    cover "lost: LOST way reused" true;
+    if lostCount < LOST_MAX then
+      lostCount := lostCount + 1;
+    endif;
+    ClearEntry(filter[w]);
+  elsif filter[w].state != FS_INVALID then
+    Evict(w);
+  endif;
+end;
+
+procedure Allocate(l: Line; op: RequestOp; r: Agent; w: Way);
 var
   none: Entry;
 begin
   ClearEntry(none);
-  if filter[0].state != FS_INVALID then
-    Evict(0);
-  endif;
-  Serve(l, op, r, none, 0, true);
+  TakeWay(w);
+  Serve(l, op, r, none, w, true);
 end;
 
 -- RECOVERY
 
-procedure StartRecovery(l: Line; op: RequestOp; w: Way; lostMiss: boolean);
+procedure StartRecovery(l: Line; op: RequestOp);
 begin
   alias t: trackers[l] do
     undefine t;
     t.phase := PH_QUERY;
     t.op := op;
-    if !lostMiss then
-      t.recoveryWay := w;
-    endif;
     t.ownerLost := false;
     ClearWaiting(l);
     for a: Agent do
@@ -512,6 +585,7 @@ begin
       assert NoSharers(t.rebuilt) "QUERY answers give S beside an exclusive copy";
     endif;
     if owners = 0 & exists a: Agent do failedMask[a] end then
+      cover "failed: recovery with a failed agent poisons" true;
       t.ownerLost := true;
     endif;
     if t.rebuilt.state != FS_INVALID then
@@ -522,13 +596,32 @@ begin
   end;
 end;
 
-function ReplayReady(l: Line): boolean;
+function PutxKeeps(e: Entry; r: Agent): boolean;
+begin
+  if IsOwner(e, r) then
+    return e.state = FS_O & !NoSharers(e);
+  endif;
+  return e.state != FS_INVALID;
+end;
+
+-- A miss with holders goes into a LOST way, or else allocates and takes its
+-- line off the count. A PUTX that leaves no entry needs no way.
+function ReplayReady(l: Line; w: Way): boolean;
 begin
   alias t: trackers[l] do
-    if isundefined(t.recoveryWay) & t.rebuilt.state = FS_INVALID & t.op != REQ_PUTX then
-      return Allocatable();
+    if !isundefined(t.recoveryWay) then
+      return true;
     endif;
-    return true;
+    if t.rebuilt.state = FS_INVALID then
+      return t.op = REQ_PUTX | AllocationChoice(w);
+    endif;
+    if LostPresent() then
+      return filter[w].state = FS_LOST;
+    endif;
+    if t.op = REQ_PUTX & !PutxKeeps(t.rebuilt, t.requester) then
+      return true;
+    endif;
+    return AllocationChoice(w);
   end;
 end;
 
@@ -607,6 +700,7 @@ begin
   for w: Way do
     ClearEntry(filter[w]);
   end;
+  lostCount := 0;
   for a: Agent do
     failed[a] := false;
     failedMask[a] := false;
@@ -696,6 +790,30 @@ ruleset a: Agent do
   begin
     failed[a] := true;
     failures := failures + 1;
+  end;
+
+  -- Fault: software clears the agent's bit and the agent rejoins with an empty
+  -- cache, once nothing is in flight to or from it.
+  rule "software clears a failed agent"
+    SOFTWARE_CLEAR & failed[a] & failedMask[a]
+    & forall l: Line do
+        snoops[a][l].op = SNP_NONE & responsesIn[a][l].kind = RI_NONE
+        & dataIn[a][l].kind = DI_NONE & responsesOut[a][l].kind = RO_NONE
+        & !dataOut[a][l].valid & !forwards[a][l].valid
+        & !(trackers[l].phase != PH_IDLE & !isundefined(trackers[l].waiting[a])
+            & trackers[l].waiting[a])
+        & !(trackers[l].phase != PH_IDLE & !isundefined(trackers[l].requester)
+            & trackers[l].requester = a)
+      end
+  ==>
+  begin
+    failed[a] := false;
+    failedMask[a] := false;
+    for l: Line do
+      Invalidate(a, l);
+      copies[a][l].pending := REQ_NONE;
+      copies[a][l].requestQueued := false;
+    end;
   end;
 end;
 
@@ -857,36 +975,38 @@ end;
 
 -- HOME LOOKUP
 
-ruleset r: Agent; l: Line do
+-- The way parameter is the allocation choice and matters only for a miss.
+ruleset r: Agent; l: Line; v: Way do
   alias c: copies[r][l] do
 
     rule "home takes request"
       c.requestQueued & trackers[l].phase = PH_IDLE
-      & (Present(l) | LostPresent() | c.pending = REQ_PUTX | Allocatable())
+      & (Present(l) | Broadcast() | c.pending = REQ_PUTX | AllocationChoice(v))
     ==>
     var
       none: Entry;
     begin
       c.requestQueued := false;
       ClearEntry(none);
-      if Matches(0, l) | Matches(1, l) then
+      if Present(l) then
         for w: Way do
           if Matches(w, l) then
             if filter[w].state = FS_UNKNOWN then
-              StartRecovery(l, c.pending, w, false);
+              StartRecovery(l, c.pending);
+              trackers[l].recoveryWay := w;
               trackers[l].requester := r;
             else
               Serve(l, c.pending, r, filter[w], w, true);
             endif;
           endif;
         end;
-      elsif LostPresent() then
-        StartRecovery(l, c.pending, 0, true);
+      elsif Broadcast() then
+        StartRecovery(l, c.pending);
         trackers[l].requester := r;
       elsif c.pending = REQ_PUTX then
-        Serve(l, REQ_PUTX, r, none, 0, false);
+        Serve(l, REQ_PUTX, r, none, v, false);
       else
-        Allocate(l, c.pending, r);
+        Allocate(l, c.pending, r, v);
       endif;
     end;
 
@@ -898,13 +1018,14 @@ ruleset w: Way do
     filter[w].state = FS_UNKNOWN & trackers[filter[w].tag].phase = PH_IDLE
   ==>
   begin
-    StartRecovery(filter[w].tag, REQ_SCRUB, w, false);
+    StartRecovery(filter[w].tag, REQ_SCRUB);
+    trackers[filter[w].tag].recoveryWay := w;
   end;
 end;
 
-ruleset l: Line do
+ruleset l: Line; v: Way do
   rule "home replays recovered request"
-    trackers[l].phase = PH_REPLAY & ReplayReady(l)
+    trackers[l].phase = PH_REPLAY & ReplayReady(l, v)
   ==>
   var
     op: RequestOp;
@@ -929,13 +1050,30 @@ ruleset l: Line do
       else
         Serve(l, op, r, rebuilt, w, true);
       endif;
-    elsif rebuilt.state != FS_INVALID then
-      assert filter[1].state = FS_LOST "holders found without a LOST way";
-      Serve(l, op, r, rebuilt, 1, true);
-    elsif op = REQ_PUTX then
-      Serve(l, op, r, rebuilt, 0, false);
+    elsif rebuilt.state = FS_INVALID then
+      if op = REQ_PUTX then
+        Serve(l, op, r, rebuilt, v, false);
+      else
+        Allocate(l, op, r, v);
+      endif;
+    elsif LostPresent() then
+      assert filter[v].state = FS_LOST "holders placed outside a LOST way";
+      cover "lost: holders placed in a LOST way" true;
+      cover "pair: holders placed in one of two LOST ways" LostWays() = 2;
+      Serve(l, op, r, rebuilt, v, true);
     else
-      Allocate(l, op, r);
+      assert lostCount > 0 "holders found in a set with no lost line";
+      cover "lost: recovered line taken off the count" lostCount < LOST_MAX;
+      cover "lost: recovered line leaves the count at its maximum" lostCount = LOST_MAX;
+      if lostCount < LOST_MAX then
+        lostCount := lostCount - 1;
+      endif;
+      if op = REQ_PUTX & !PutxKeeps(rebuilt, r) then
+        Serve(l, op, r, rebuilt, v, false);
+      else
+        TakeWay(v);
+        Serve(l, op, r, rebuilt, v, true);
+      endif;
     endif;
   end;
 end;
@@ -1001,11 +1139,24 @@ end;
 
 -- ERRORS AND TIMEOUTS
 
--- A new error strikes only once the last damaged way has been rebuilt, so
--- that errors repeat without a counter in the state.
-function Undamaged(): boolean;
+-- A new error strikes only while fewer than DAMAGE_LIMIT ways are damaged and
+-- no recovery runs, so that errors repeat without a counter in the state.
+function DamagedWays(): 0..WAY_COUNT;
+var
+  count: 0..WAY_COUNT;
 begin
-  return (forall w: Way do filter[w].state != FS_UNKNOWN & filter[w].state != FS_LOST end)
+  count := 0;
+  for w: Way do
+    if filter[w].state = FS_UNKNOWN | filter[w].state = FS_LOST then
+      count := count + 1;
+    endif;
+  end;
+  return count;
+end;
+
+function ErrorAllowed(): boolean;
+begin
+  return DamagedWays() < DAMAGE_LIMIT
     & (forall l: Line do trackers[l].phase != PH_QUERY & trackers[l].phase != PH_REPLAY end);
 end;
 
@@ -1014,7 +1165,7 @@ ruleset w: Way do
   -- Entries are read only at lookup, so an error on a busy line is taken as
   -- striking just after its tracker retires.
   rule "state word uncorrectable"
-    STATE_ERRORS & Undamaged() & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+    STATE_ERRORS & ErrorAllowed() & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
     & trackers[filter[w].tag].phase = PH_IDLE
   ==>
   begin
@@ -1025,17 +1176,33 @@ ruleset w: Way do
     end;
   end;
 
-  -- The lost tag moves to way 1 so that way 0 stays the allocating way.
-  rule "tag word uncorrectable"
-    TAG_ERRORS & Undamaged() & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
+  -- A tag word that the parity word cannot rebuild. A single tag error, and
+  -- any error in the tag or state word of a LOST way, changes nothing visible.
+  rule "tag word lost"
+    TAG_ERRORS & ErrorAllowed() & (filter[w].state = FS_S | filter[w].state = FS_EM | filter[w].state = FS_O)
     & trackers[filter[w].tag].phase = PH_IDLE
-    & (w = 1 | filter[1].state = FS_INVALID)
   ==>
   begin
     ClearEntry(filter[w]);
-    filter[1].state := FS_LOST;
+    filter[w].state := FS_LOST;
   end;
 
+  -- Fault: with the lost flag outside the parity XOR, a LOST way's tag word is
+  -- rebuilt as a valid way holding a tag no line of the model has.
+  rule "tag word of a LOST way rebuilt as valid"
+    LOST_OUTSIDE_PARITY & filter[w].state = FS_LOST
+  ==>
+  begin
+    filter[w].state := FS_STRAY;
+  end;
+
+end;
+
+rule "parity word uncorrectable"
+  PARITY_ERRORS & ErrorAllowed() & lostCount < LOST_MAX
+==>
+begin
+  lostCount := LOST_MAX;
 end;
 
 ruleset a: Agent; l: Line do
@@ -1145,11 +1312,39 @@ invariant "every holder is covered"
     forall a: Agent do
       copies[a][l].state != CS_I & !failed[a] ->
         (exists w: Way do Matches(w, l) & (filter[w].state = FS_UNKNOWN | Lists(filter[w], a)) end)
-        | (!Present(l) & LostPresent())
+        | (!Present(l) & Broadcast())
         | snoops[a][l].op = SNP_INV | snoops[a][l].op = SNP_FWD_X | snoops[a][l].op = SNP_BINV
         | (trackers[l].phase = PH_WB & trackers[l].requester = a)
     end
   end;
+
+-- A line is lost when a live agent holds it and neither an entry, nor its
+-- back-invalidation, nor a snoop or writeback in flight covers that copy.
+function Lost(l: Line): boolean;
+begin
+  return !Present(l) & trackers[l].phase != PH_BINV
+    & exists a: Agent do
+        !failed[a] & copies[a][l].state != CS_I
+        & snoops[a][l].op != SNP_INV & snoops[a][l].op != SNP_FWD_X & snoops[a][l].op != SNP_BINV
+        & !(trackers[l].phase = PH_WB & trackers[l].requester = a)
+      end;
+end;
+
+function LostLines(): 0..LINE_COUNT;
+var
+  count: 0..LINE_COUNT;
+begin
+  count := 0;
+  for l: Line do
+    if Lost(l) then
+      count := count + 1;
+    endif;
+  end;
+  return count;
+end;
+
+invariant "lost lines fit the LOST ways and the count"
+  lostCount = LOST_MAX | LostLines() <= LostWays() + lostCount;
 
 invariant "owner is never a sharer"
   forall w: Way do
@@ -1172,10 +1367,10 @@ end;
 function CanProgress(): boolean;
 begin
   return (exists l: Line do
-      (trackers[l].phase = PH_REPLAY & ReplayReady(l))
+      (trackers[l].phase = PH_REPLAY & exists v: Way do ReplayReady(l, v) end)
       | exists a: Agent do
           (copies[a][l].requestQueued & trackers[l].phase = PH_IDLE
-            & (Present(l) | LostPresent() | copies[a][l].pending = REQ_PUTX | Allocatable()))
+            & (Present(l) | Broadcast() | copies[a][l].pending = REQ_PUTX | Allocatable()))
           | responsesIn[a][l].kind != RI_NONE | dataIn[a][l].kind != DI_NONE
           | (!failed[a] & (snoops[a][l].op != SNP_NONE | dataOut[a][l].valid
                | responsesOut[a][l].kind = RO_COMP_UPG | responsesOut[a][l].kind = RO_WB_GO

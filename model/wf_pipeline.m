@@ -13,8 +13,16 @@ const
   PUTXS: 1;
   PERLINE: 2;
   FIFODEPTH: 1;
+  RECOVERY: 1;                     -- recovery trackers, for the scrubber
+  CONTEXTS: 1;                     -- QUERY contexts
+  POSTQ: 1;                        -- posts of UNKNOWN ways to the scrubber
+  LOST_MAX: 2;                     -- saturated lost-line count (15 in the design)
+  ERRORS: 0;                       -- filter errors per run
+  DAMAGED_START: false;            -- every run starts with all ways UNKNOWN and count 1
+  CONTEXT_HELD: false;             -- fault: a context is held until its op commits
+  NO_RECOVERY_WAKE: false;         -- fault: a recovery retirement wakes no op waiting for a way
 
-  TRACKERS: GENERAL + HANDOFF + BINVRES;
+  TRACKERS: GENERAL + HANDOFF + BINVRES + RECOVERY;
   NOWAY: WAYS;
   NOTRK: TRACKERS;
 
@@ -29,7 +37,7 @@ type
   count_t: 0..PERLINE;
   seq_t: 0..PERLINE-1;
 
-  kind_t: enum { READ, PUTX, BACKINV };
+  kind_t: enum { READ, PUTX, BACKINV, SCRUB };
 
   tstate_t: enum {
     T_FREE,
@@ -40,6 +48,8 @@ type
     T_NOBINV,      -- parked, no back-invalidation tracker
     T_RACE,        -- parked behind the BINV of its own line
     T_RESERVED,    -- held as the BINV tracker of a parked op
+    T_NOCTX,       -- parked, no recovery context
+    T_QUERY,       -- QUERY answers outstanding, context held
     T_BUSY,        -- committed, snoops or memory outstanding
     T_DONE,        -- completion ready this cycle
     T_ACKWAIT,     -- read without a completion-wait entry
@@ -48,12 +58,17 @@ type
 
   cstate_t: enum { C_FREE, C_WAIT, C_ACKED };
 
+  wstate_t: enum { W_INVALID, W_VALID, W_UNKNOWN, W_LOST };
+
   entry_t: record
-    valid: boolean;
+    st: wstate_t;
     tag: line_t;
   end;
 
-  row_t: array [way_t] of entry_t;
+  row_t: record
+    ways: array [way_t] of entry_t;
+    lost: 0..LOST_MAX;
+  end;
 
   tracker_t: record
     st: tstate_t;
@@ -63,6 +78,9 @@ type
     way: wayopt_t;
     race: boolean;
     rsv: trkopt_t;
+    recovered: boolean;    -- QUERY answered, holders kept for the replay
+    holders: boolean;
+    ctx: boolean;
   end;
 
   cwentry_t: record
@@ -91,7 +109,7 @@ type
     row: row_t;
   end;
 
-  action_t: enum { A_NONE, A_COMMIT, A_RACE, A_NOWAY, A_NOBINV };
+  action_t: enum { A_NONE, A_COMMIT, A_RACE, A_NOWAY, A_NOBINV, A_RECOVER, A_DROP };
 
 var
   ram: row_t;
@@ -113,6 +131,11 @@ var
   sw: wrow_t;                        -- W register
   lastw: wrow_t;                     -- row written last cycle
 
+  ctxFree: 0..CONTEXTS;
+  pq: array [0..POSTQ-1] of line_t;  -- posted UNKNOWN ways, by line
+  pqn: 0..POSTQ;
+  errorsLeft: 0..ERRORS;
+
   -- checker state
   arrived: array [line_t] of count_t;
   committed: array [line_t] of count_t;
@@ -133,7 +156,12 @@ end;
 
 function IsBinvPool(t: trk_t): boolean;
 begin
-  return t >= GENERAL + HANDOFF;
+  return t >= GENERAL + HANDOFF & t < GENERAL + HANDOFF + BINVRES;
+end;
+
+function IsRecovery(t: trk_t): boolean;
+begin
+  return t >= GENERAL + HANDOFF + BINVRES;
 end;
 
 function Holding(t: trk_t): boolean;
@@ -197,11 +225,16 @@ end;
 
 -- FILTER ROW
 
+function Tagged(e: entry_t): boolean;
+begin
+  return e.st = W_VALID | e.st = W_UNKNOWN;
+end;
+
 function Lookup(r: row_t; l: line_t): wayopt_t;
 begin
   for w: way_t do
-    if r[w].valid then
-      if r[w].tag = l then return w; endif;
+    if Tagged(r.ways[w]) then
+      if r.ways[w].tag = l then return w; endif;
     endif;
   endfor;
   return NOWAY;
@@ -210,9 +243,41 @@ end;
 function FirstInvalid(r: row_t): wayopt_t;
 begin
   for w: way_t do
-    if !r[w].valid then return w; endif;
+    if r.ways[w].st = W_INVALID then return w; endif;
   endfor;
   return NOWAY;
+end;
+
+function FirstLost(r: row_t): wayopt_t;
+begin
+  for w: way_t do
+    if r.ways[w].st = W_LOST then return w; endif;
+  endfor;
+  return NOWAY;
+end;
+
+function FreeLost(r: row_t): wayopt_t;
+begin
+  for w: way_t do
+    if r.ways[w].st = W_LOST & !WayHeld(w) then return w; endif;
+  endfor;
+  return NOWAY;
+end;
+
+-- An UNKNOWN way that nobody holds, which the scrubber can recover.
+function FreeUnknown(r: row_t): wayopt_t;
+begin
+  for w: way_t do
+    if r.ways[w].st = W_UNKNOWN & !WayHeld(w) then
+      if Holders(r.ways[w].tag) = 0 then return w; endif;
+    endif;
+  endfor;
+  return NOWAY;
+end;
+
+function Broadcast(r: row_t): boolean;
+begin
+  return FirstLost(r) != NOWAY | r.lost > 0;
 end;
 
 function Copies(r: row_t; l: line_t): 0..WAYS;
@@ -220,8 +285,8 @@ var n: 0..WAYS;
 begin
   n := 0;
   for w: way_t do
-    if r[w].valid then
-      if r[w].tag = l then n := n + 1; endif;
+    if Tagged(r.ways[w]) then
+      if r.ways[w].tag = l then n := n + 1; endif;
     endif;
   endfor;
   return n;
@@ -236,30 +301,52 @@ begin
   return sc.row;
 end;
 
--- The commit stage needs a victim only for a read miss in a full row.
-function NeedsChoice(): boolean;
-var r: row_t;
+-- A request that hits an UNKNOWN way, or misses in a set in broadcast mode,
+-- needs a QUERY first. So does a scrub of a way that is still UNKNOWN.
+function NeedsRecovery(t: trk_t; r: row_t): boolean;
+var h: wayopt_t;
 begin
-  if !sc.valid then return false; endif;
-  if trk[sc.trk].race | trk[sc.trk].kind != READ then return false; endif;
-  r := MergedRow();
-  if Lookup(r, trk[sc.trk].line) != NOWAY then return false; endif;
-  return FirstInvalid(r) = NOWAY;
+  if trk[t].recovered | trk[t].kind = BACKINV then return false; endif;
+  h := Lookup(r, trk[t].line);
+  if h != NOWAY then return r.ways[h].st = W_UNKNOWN; endif;
+  if trk[t].kind = SCRUB then return false; endif;
+  return Broadcast(r);
 end;
 
-function AnyEligible(): boolean;
+function Eligible(r: row_t; w: way_t): boolean;
+begin
+  return r.ways[w].st = W_VALID & !WayHeld(w);
+end;
+
+function AnyEligible(r: row_t): boolean;
 begin
   for w: way_t do
-    if !WayHeld(w) then return true; endif;
+    if Eligible(r, w) then return true; endif;
   endfor;
   return false;
+end;
+
+-- The commit stage needs a victim only for a read miss that finds no invalid
+-- way, no free LOST way and, with holders found, no LOST way at all.
+function NeedsChoice(): boolean;
+var r: row_t;
+    t: trk_t;
+begin
+  if !sc.valid then return false; endif;
+  t := sc.trk;
+  if trk[t].race | trk[t].kind != READ then return false; endif;
+  r := MergedRow();
+  if Lookup(r, trk[t].line) != NOWAY then return false; endif;
+  if NeedsRecovery(t, r) then return false; endif;
+  if trk[t].recovered & trk[t].holders & FirstLost(r) != NOWAY then return false; endif;
+  return FirstInvalid(r) = NOWAY & FreeLost(r) = NOWAY & AnyEligible(r);
 end;
 
 -- PLRU is left free: any eligible way can be the victim.
 function ChoiceOk(v: way_t): boolean;
 begin
-  if NeedsChoice() & AnyEligible() then
-    return !WayHeld(v);
+  if NeedsChoice() then
+    return Eligible(MergedRow(), v);
   endif;
   return v = 0;
 end;
@@ -269,7 +356,7 @@ begin
   if readsLeft != 0 | putxLeft != 0 | rdn != 0 | wbn != 0 | wqn != 0 then
     return false;
   endif;
-  if sd.valid | sc.valid | sw.valid then return false; endif;
+  if sd.valid | sc.valid | sw.valid | pqn != 0 then return false; endif;
   for t: trk_t do
     if trk[t].st != T_FREE then return false; endif;
   endfor;
@@ -324,6 +411,16 @@ begin
   trk[t].way := w;
   trk[t].race := false;
   trk[t].rsv := NOTRK;
+  trk[t].recovered := false;
+  trk[t].ctx := false;
+end;
+
+procedure ReleaseContext(t: trk_t);
+begin
+  if trk[t].ctx then
+    trk[t].ctx := false;
+    ctxFree := ctxFree + 1;
+  endif;
 end;
 
 procedure WaiterTakes(t: trk_t; i: wq_t);
@@ -382,6 +479,58 @@ ruleset t: trk_t do
   endrule;
 endruleset;
 
+ruleset t: trk_t; found: boolean do
+  rule "QUERY answers in"
+    trk[t].st = T_QUERY & (!found | cached[trk[t].line])
+  ==>
+  begin
+    trk[t].recovered := true;
+    trk[t].holders := found;
+    if !found then
+      cached[trk[t].line] := false;
+    endif;
+    trk[t].st := T_REPLAY;
+    if !CONTEXT_HELD then
+      ReleaseContext(t);
+    endif;
+  endrule;
+endruleset;
+
+-- FILTER ERRORS
+-- Errors strike between lookups, on a way that no op holds, while no row is
+-- in flight through the stages.
+function StagesEmpty(): boolean;
+begin
+  return !sd.valid & !sc.valid & !sw.valid & !lastw.valid;
+end;
+
+ruleset w: way_t do
+  rule "state word fails"
+    errorsLeft > 0 & StagesEmpty() & ram.ways[w].st = W_VALID & !WayHeld(w)
+  ==>
+  begin
+    ram.ways[w].st := W_UNKNOWN;
+    errorsLeft := errorsLeft - 1;
+  endrule;
+
+  rule "tag word lost"
+    errorsLeft > 0 & StagesEmpty() & ram.ways[w].st = W_VALID & !WayHeld(w)
+  ==>
+  begin
+    ram.ways[w].st := W_LOST;
+    undefine ram.ways[w].tag;
+    errorsLeft := errorsLeft - 1;
+  endrule;
+endruleset;
+
+rule "parity word fails"
+  errorsLeft > 0 & StagesEmpty() & ram.lost < LOST_MAX
+==>
+begin
+  ram.lost := LOST_MAX;
+  errorsLeft := errorsLeft - 1;
+endrule;
+
 ruleset c: cw_t do
   rule "comp_ack to completion wait"
     cw[c].st = C_WAIT
@@ -390,6 +539,14 @@ ruleset c: cw_t do
     cw[c].st := C_ACKED;
   endrule;
 endruleset;
+
+function WaitingForWay(st: array [trk_t] of tstate_t): boolean;
+begin
+  for t: trk_t do
+    if st[t] = T_NOWAY then return true; endif;
+  endfor;
+  return false;
+end;
 
 ruleset vsel: way_t do
   rule "clock"
@@ -468,30 +625,76 @@ ruleset vsel: way_t do
     if sc.valid then
       ct := sc.trk;
       cl := trk[ct].line;
+      k := trk[ct].kind;
       row := MergedRow();
       if trk[ct].race then
         act := A_RACE;
       else
         h := Lookup(row, cl);
         assert h = sc.hit "tag compare at D differs from the merged row";
-        if trk[ct].kind = PUTX then
+        if NeedsRecovery(ct, row) then
+          act := A_RECOVER;
+        elsif k = SCRUB then
+          -- Rebuilt into the UNKNOWN way, or the way is invalidated.
+          if h = NOWAY then
+            act := A_DROP;
+          elsif row.ways[h].st != W_UNKNOWN then
+            act := A_DROP;
+          else
+            if trk[ct].holders then
+              cover "scrub: scrub rebuilds an UNKNOWN way" true;
+              row.ways[h].st := W_VALID;
+              cway := h;
+            else
+              cover "scrub: scrub invalidates an UNKNOWN way" true;
+              row.ways[h].st := W_INVALID;
+              undefine row.ways[h].tag;
+              cway := NOWAY;
+            endif;
+            act := A_COMMIT;
+          endif;
+        elsif k = PUTX then
           -- A line that leaves the filter is held with no way, so a stale
-          -- way never blocks the victim choice.
+          -- way never blocks the victim choice. Holders found on a miss
+          -- clear a LOST way or come off the count.
           if h != NOWAY then
-            row[h].valid := false;
-            undefine row[h].tag;
+            row.ways[h].st := W_INVALID;
+            undefine row.ways[h].tag;
+          elsif trk[ct].recovered & trk[ct].holders then
+            w := FirstLost(row);
+            if w != NOWAY then
+              row.ways[w].st := W_INVALID;
+            else
+              assert row.lost > 0 "holders found in a set with no lost line";
+              if row.lost < LOST_MAX then row.lost := row.lost - 1; endif;
+            endif;
           endif;
           cway := NOWAY;
           act := A_COMMIT;
         elsif h != NOWAY then
+          row.ways[h].st := W_VALID;
           cway := h;
+          act := A_COMMIT;
+        elsif trk[ct].recovered & trk[ct].holders & FirstLost(row) != NOWAY then
+          cover "lost: holders placed in a LOST way" true;
+          cway := FirstLost(row);
+          row.ways[cway].st := W_VALID;
+          row.ways[cway].tag := cl;
           act := A_COMMIT;
         elsif FirstInvalid(row) != NOWAY then
           cway := FirstInvalid(row);
-          row[cway].valid := true;
-          row[cway].tag := cl;
+          row.ways[cway].st := W_VALID;
+          row.ways[cway].tag := cl;
           act := A_COMMIT;
-        elsif !AnyEligible() then
+        elsif FreeLost(row) != NOWAY then
+          -- Reused without a snoop, and its line joins the count.
+          cover "lost: LOST way reused" true;
+          cway := FreeLost(row);
+          row.ways[cway].st := W_VALID;
+          row.ways[cway].tag := cl;
+          if row.lost < LOST_MAX then row.lost := row.lost + 1; endif;
+          act := A_COMMIT;
+        elsif !AnyEligible(row) then
           act := A_NOWAY;
         else
           nb := trk[ct].rsv;
@@ -507,10 +710,10 @@ ruleset vsel: way_t do
             act := A_NOBINV;
           else
             avail[nb] := false;
-            victim := row[vsel].tag;
+            victim := row.ways[vsel].tag;
             hasVictim := true;
             cway := vsel;
-            row[vsel].tag := cl;
+            row.ways[vsel].tag := cl;
             act := A_COMMIT;
             undefine trk[nb];
             trk[nb].st := T_BUSY;
@@ -519,16 +722,31 @@ ruleset vsel: way_t do
             trk[nb].way := NOWAY;
             trk[nb].race := false;
             trk[nb].rsv := NOTRK;
+            trk[nb].recovered := false;
+            trk[nb].ctx := false;
           endif;
+        endif;
+
+        -- A recovered miss with holders that allocates takes its line off
+        -- the count.
+        if act = A_COMMIT & k = READ & h = NOWAY & trk[ct].recovered & trk[ct].holders
+           & FirstLost(MergedRow()) = NOWAY then
+          assert row.lost > 0 "holders found in a set with no lost line";
+          cover "lost: recovered line taken off the count" row.lost < LOST_MAX;
+          if row.lost < LOST_MAX then row.lost := row.lost - 1; endif;
         endif;
       endif;
 
       if act = A_COMMIT then
         assert Holders(cl) = 1 "commit while another holder acts on the line";
-        assert trk[ct].seq = committed[cl] "commit out of arrival order";
         assert Copies(row, cl) <= 1 "line in two ways of the written row";
-        committed[cl] := committed[cl] + 1;
-        cached[cl] := trk[ct].kind = READ;
+        if k = SCRUB then
+          cached[cl] := trk[ct].holders;
+        else
+          assert trk[ct].seq = committed[cl] "commit out of arrival order";
+          committed[cl] := committed[cl] + 1;
+          cached[cl] := k = READ;
+        endif;
       endif;
     endif;
 
@@ -567,10 +785,13 @@ ruleset vsel: way_t do
         l := trk[t].line;
         w := trk[t].way;
         k := trk[t].kind;
-        anyRetire := true;
-        if k != BACKINV then
+        if !(k = SCRUB & NO_RECOVERY_WAKE) then
+          anyRetire := true;
+        endif;
+        cover "post: recovery retirement wakes an op waiting for a way" k = SCRUB & WaitingForWay(preSt);
+        if k = READ | k = PUTX then
           finished[l] := finished[l] + 1;
-        else
+        elsif k = BACKINV then
           cached[l] := false;
           for u: trk_t do
             if trk[u].st = T_RACE then
@@ -618,6 +839,15 @@ ruleset vsel: way_t do
         if preSt[t] = T_NOWAY then trk[t].st := T_REPLAY; endif;
       endfor;
     endif;
+
+    -- RECOVERY CONTEXTS
+    for t: trk_t do
+      if preSt[t] = T_NOCTX & ctxFree > 0 then
+        ctxFree := ctxFree - 1;
+        trk[t].ctx := true;
+        trk[t].st := T_QUERY;
+      endif;
+    endfor;
 
     -- TRACKER ALLOCATION
     -- A parked op that needs a BINV tracker reserves a free one before
@@ -673,6 +903,29 @@ ruleset vsel: way_t do
       endfor;
     endif;
 
+    -- SCRUB START
+    -- A post whose line has become held is dropped, because the holder
+    -- reads the way itself.
+    if pqn > 0 then
+      b := NOTRK;
+      for u: trk_t do
+        if b = NOTRK & avail[u] & IsRecovery(u) then b := u; endif;
+      endfor;
+      if b != NOTRK then
+        l := pq[0];
+        for j := 0 to POSTQ-1 do
+          if j + 1 < pqn then pq[j] := pq[j + 1]; endif;
+        endfor;
+        pqn := pqn - 1;
+        undefine pq[pqn];
+        if Holders(l) = 0 then
+          avail[b] := false;
+          StartOp(b, SCRUB, l, 0, NOWAY);
+          undefine trk[b].seq;
+        endif;
+      endif;
+    endif;
+
     if admitted then
       if ik = PUTX then
         for j := 0 to FIFODEPTH-1 do
@@ -726,12 +979,17 @@ ruleset vsel: way_t do
       if act = A_COMMIT then
         nextW.valid := true;
         nextW.row := row;
-        trk[ct].st := T_BUSY;
+        if trk[ct].kind = SCRUB then
+          trk[ct].st := T_DONE;
+        else
+          trk[ct].st := T_BUSY;
+        endif;
         trk[ct].way := cway;
         if trk[ct].rsv != NOTRK & trk[ct].rsv != nb then
           FreeTracker(trk[ct].rsv);
         endif;
         trk[ct].rsv := NOTRK;
+        ReleaseContext(ct);
       else
         if trk[ct].rsv != NOTRK then
           FreeTracker(trk[ct].rsv);
@@ -754,7 +1012,27 @@ ruleset vsel: way_t do
             else
               trk[ct].st := T_NOWAY;
             endif;
+            -- A post that finds the queue full is lost. The op posts again
+            -- when a retirement replays it.
+            w := FreeUnknown(row);
+            cover "post: post finds the queue full" w != NOWAY & pqn = POSTQ;
+            if w != NOWAY & pqn < POSTQ then
+              pq[pqn] := row.ways[w].tag;
+              pqn := pqn + 1;
+            endif;
           case A_NOBINV: trk[ct].st := T_NOBINV;
+          case A_RECOVER:
+            if ctxFree > 0 then
+              ctxFree := ctxFree - 1;
+              trk[ct].ctx := true;
+              trk[ct].st := T_QUERY;
+            else
+              cover "post: op waits for a context" true;
+              trk[ct].st := T_NOCTX;
+            endif;
+          case A_DROP:
+            trk[ct].st := T_DONE;
+            trk[ct].way := NOWAY;
         endswitch;
       endif;
     endif;
@@ -766,6 +1044,7 @@ ruleset vsel: way_t do
       for t: trk_t do
         if t != ct & Holding(t) then
           if trk[t].line = victim then
+          assert trk[t].st != T_NOCTX & trk[t].st != T_QUERY "victim line under recovery";
           switch trk[t].st
             case T_ISSUE, T_REPLAY, T_NOWAY, T_NOBINV:
               if trk[t].rsv != NOTRK then
@@ -794,11 +1073,17 @@ ruleset vsel: way_t do
 endruleset;
 
 procedure Reset();
+var n: 0..WAYS;
 begin
   for w: way_t do
-    ram[w].valid := false;
-    undefine ram[w].tag;
+    ram.ways[w].st := W_INVALID;
+    undefine ram.ways[w].tag;
   endfor;
+  ram.lost := 0;
+  ctxFree := CONTEXTS;
+  undefine pq;
+  pqn := 0;
+  errorsLeft := ERRORS;
   undefine rdq;
   undefine wbq;
   rdn := 0;
@@ -829,6 +1114,20 @@ begin
     finished[l] := 0;
     cached[l] := false;
   endfor;
+
+  -- Lines are symmetric, so the first lines in loop order stand for any.
+  if DAMAGED_START then
+    n := 0;
+    for l: line_t do
+      if n < WAYS then
+        ram.ways[n].st := W_UNKNOWN;
+        ram.ways[n].tag := l;
+        cached[l] := true;
+        n := n + 1;
+      endif;
+    endfor;
+    ram.lost := 1;
+  endif;
 end;
 
 -- Every run starts from an empty filter, so the finished state leads back to
@@ -867,8 +1166,39 @@ invariant "cached line covered by the filter or its BINV"
   forall l: line_t do
     cached[l] -> (Lookup(ram, l) != NOWAY | BinvOn(l)
                   | (sw.valid & Lookup(sw.row, l) != NOWAY)
-                  | (lastw.valid & Lookup(lastw.row, l) != NOWAY))
+                  | (lastw.valid & Lookup(lastw.row, l) != NOWAY)
+                  | (sw.valid & Broadcast(sw.row))
+                  | (!sw.valid & Broadcast(ram)))
   endforall;
+
+function LostLines(r: row_t): 0..LINES;
+var n: 0..LINES;
+begin
+  n := 0;
+  for l: line_t do
+    if cached[l] & Lookup(r, l) = NOWAY & !BinvOn(l) then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+function LostWays(r: row_t): 0..WAYS;
+var n: 0..WAYS;
+begin
+  n := 0;
+  for w: way_t do
+    if r.ways[w].st = W_LOST then n := n + 1; endif;
+  endfor;
+  return n;
+end;
+
+-- The row in W is the newest.
+function LostFits(r: row_t): boolean;
+begin
+  return r.lost = LOST_MAX | LostLines(r) <= LostWays(r) + r.lost;
+end;
+
+invariant "lost lines fit the LOST ways and the count"
+  (sw.valid & LostFits(sw.row)) | (!sw.valid & LostFits(ram));
 
 invariant "queued request has a holder ahead"
   forall i: wq_t do
