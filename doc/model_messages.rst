@@ -3,9 +3,10 @@ Message model of the coherence protocol
 
 We model the coherence messages of one home node in Murphi and check them with
 rumur before the protocol RTL is written. The model has three caching agents,
-two line addresses and a filter set with a single allocating way, so the two
-lines collide and back-invalidation runs. It lives in ``model/wf_messages.m``
-and is run by ``make -C model messages``.
+two line addresses and one filter set of one or two ways. With one way the two
+lines collide and back-invalidation runs. With two ways a LOST way and an
+allocating way exist side by side, and two ways can be LOST at once. The model
+lives in ``model/wf_messages.m`` and is run by ``make -C model messages``.
 
 Model contents
 --------------
@@ -51,30 +52,50 @@ applies the protocol table and writes the final entry at once. The line stays
 blocked until COMP_ACK for reads, until DAT in after WB_GO, and until every
 BINV answer is in. Memory holds one data tag and a poison bit per line.
 
-**Filter.** Way 0 is the only way that takes new lines. Way 1 stands for the
-rest of the set: it is either invalid, LOST, or the entry recovered from a
-LOST way. An entry holds a state (S, EM, O, UNKNOWN, LOST), a tag, an owner id
-and an exact sharer vector. The vector becomes a superset through silent drops
-and FWD_S downgrades. A miss that needs way 0 while it holds an UNKNOWN entry or
-a busy line waits.
+**Filter.** Every way can take a new line. An entry holds a state (S, EM, O,
+UNKNOWN, LOST), a tag, an owner id and an exact sharer vector. The vector
+becomes a superset through silent drops and FWD_S downgrades. The set also
+holds the lost-line count of its parity word, which saturates at
+``LOST_MAX`` (2 in the model, 15 in the design). An allocation takes an
+invalid way, else a LOST way (no snoop, and the count goes up by one unless
+it is at its maximum), else any valid way whose line is idle, which is
+back-invalidated. The PLRU is left free. A miss that finds no such way, only
+UNKNOWN ways or busy lines, waits in REQ.
 
-**Errors.** A state-word error turns a valid entry UNKNOWN and keeps its tag. A
-tag-word error leaves a LOST way (way 1) and frees way 0. Errors repeat, one
-damaged way at a time, and strike entries whose line is idle. A request that
-hits an UNKNOWN way, or misses while a LOST way exists, broadcasts QUERY to
-every agent not in the failed-agent mask, the requester included. The answers
-are rebuilt into an entry (M or E gives EM with that owner, O gives O with the
-S answers as sharers, S alone gives S, and two owners or S beside M or E is an
-assertion). The request then replays against the rebuilt entry: into the
-UNKNOWN way, into the LOST way when holders were found, otherwise by normal
-allocation in way 0. A scrub rule starts the same recovery for an idle UNKNOWN
-way.
+**Errors.** A state-word error turns a valid entry UNKNOWN and keeps its tag.
+A tag word that the parity word cannot rebuild turns its way LOST. A
+parity-word error sets the count to its maximum. Errors repeat while fewer
+than ``DAMAGE_LIMIT`` ways are UNKNOWN or LOST and no recovery runs, and strike
+entries whose line is idle. A tag error that the parity word repairs, and a
+tag or state error on a LOST way, leave the set as it was, so they need no rule.
+The set is in broadcast mode while it has a LOST way or a non-zero count.
+
+A request that hits an UNKNOWN way, or misses in broadcast mode, broadcasts
+QUERY to every agent not in the failed-agent mask, the requester included.
+The answers are rebuilt into an entry (M or E gives EM with that owner, O
+gives O with the S answers as sharers, S alone gives S, and two owners or S
+beside M or E is an assertion). The request then replays against the rebuilt
+entry:
+
+- a hit goes into its UNKNOWN way
+- a miss with holders goes into a LOST way, which clears it, or, if the set
+  has none, allocates and takes one line off the count unless it is at its
+  maximum
+- a miss without holders allocates and changes the count only by the LOST way
+  it may take
+
+A PUTX replays the same way, but when its result is no entry (the owner
+writing back an EM entry) it takes no way. A scrub rule starts the same
+recovery for an idle UNKNOWN way and writes the rebuilt entry into it, which
+leaves the way invalid when nobody holds the line.
 
 **Failed agents.** One agent may stop. From then on it answers nothing and
 takes no message. The home times out a snoop that the agent has not answered,
 a COMP_ACK whose completion the agent never took, and writeback data after
 WB_GO. A timed-out agent is set in the failed-agent mask and left out of every
-later snoop.
+later snoop. An owner in the mask counts as timed out in every forward, BINV
+and QUERY, and a recovery in which no agent reports M, O or E while the mask is
+not empty writes the line to memory poisoned. Nothing clears the mask.
 
 **Data.** Every copy, memory word and data message carries a flag that says
 whether it holds the last store, plus a poison bit. A store sets the flag on
@@ -96,7 +117,16 @@ The following are checked in every reachable state:
   or the entry is UNKNOWN, or the line misses in a set with a LOST way, or an
   INV, FWD_X or BINV to that agent is in flight, or its writeback has WB_GO
 - the owner of an entry is never also in its sharer field
+- the lost lines (held by a live agent and covered by no entry, BINV, snoop in
+  flight or writeback) are no more than the LOST ways plus the count, unless
+  the count is at its maximum
 - whenever work is outstanding, some handling rule is enabled
+
+A replay that finds holders for a miss in a set with no LOST way and a zero
+count is an assertion. Each run also names the cases it must reach, as
+``cover`` statements grouped by a prefix (``lost``, ``pair``, ``failed``). The
+Makefile keeps the groups a run lists and drops the others, and a case that
+is never reached fails the run.
 
 Each grant is also checked on arrival (DAT out and forwarded data must hold
 the last store or be poisoned). Every message that a state does not expect is
@@ -142,9 +172,18 @@ What the model leaves out
 -------------------------
 
 - The filter pipeline, the hazard CAM, wait-queue order, tracker,
-  completion-wait and recovery-context counts, credits, AXI and the two data
-  beats. Memory is an array written when DAT in arrives, so read-after-writeback
-  ordering is assumed.
+  completion-wait and recovery-context counts, the post queue and the
+  recovery tracker, credits, AXI and the two data beats. These are in the
+  pipeline model. Here the scrub rule may recover any idle UNKNOWN way at any
+  time, which stands for a post that is served. Memory is an array written
+  when DAT in arrives, so read-after-writeback ordering is assumed.
+- Held LOST ways. Every filter write is one step, so no op holds a LOST way
+  while another allocates.
+- The width of the count. It saturates at 2, which reaches a decrement and a
+  count stuck at its maximum.
+- The parity word's contents. A tag word that cannot be rebuilt is one event
+  (two tag errors in a read, or a tag error with a parity-word error), and a
+  repaired tag error is not modelled.
 - The coarse sharer vector. The sharer set is exact and becomes a superset
   only through silent drops and downgrades.
 - The home tag and epoch, misrouted requests, WB_ERR and AXI errors.
@@ -156,13 +195,14 @@ What the model leaves out
   explored 7.6 million states without error in an earlier run of the model.
 - Requests beyond the limits in the table. Three or more outstanding requests
   are not checked, and ``crossing`` and ``failure`` are bounded in depth.
-- More than one damaged way at a time, errors on a busy line (entries are read
-  only at lookup, so these show at the next lookup), and tag errors that the
-  parity word repairs (no visible effect).
+- More than one damaged way at a time, except in ``lost_ways``, which allows
+  two. Errors on a busy line (entries are read only at lookup, so these show
+  at the next lookup), and errors while a recovery runs.
 - False timeouts. The home times out only an agent that has stopped and whose
   snoop is still unanswered. An answer already in flight when the timeout fires
   is not modeled (see the decisions below).
-- More than one failed agent, and software clearing the failed-agent mask.
+- More than one failed agent. Software never clears the failed-agent mask, and
+  the ``failed_clear`` fault run shows what that rule prevents.
 
 Counterexamples and fixes
 -------------------------
@@ -249,6 +289,40 @@ gets WB_STALE. ``crossing`` checks that case. If only A1 had answered M (A2
 having written the line back), the replayed PUTX would send WB_GO to an agent
 in I, which is also an assertion.
 
+**Lost flag outside the parity XOR (fault check).** The ``lost_parity`` run
+gives a LOST way's tag word a repairable error, and with the fault the repair
+makes the way valid with a tag that no line of the model has. It must fail on
+"every holder is covered", and the shortest failure is:
+
+#. A1 GETS line 1 and gets E.
+#. The tag word of line 1's way cannot be rebuilt, and the way turns LOST.
+   The set is in broadcast mode and A1's copy is covered by it.
+#. A single tag error on the LOST way is repaired from the parity word. With
+   the lost flag outside the XOR it comes back as an ordinary valid way.
+
+The set has no LOST way and a zero count, so it leaves broadcast mode while A1
+still holds line 1, and a later GETX for line 1 would miss, read memory and be
+granted M beside A1's copy. The same run with the correct rule (``lost_ways``)
+passes with two LOST ways, one of them rebuilt by a recovery while the other
+stays LOST, which is the case of design review finding 13.
+
+**Software clearing a failed agent (fault check).** The ``failed_clear`` run
+lets software clear a failed agent, which then rejoins with an empty cache. It
+must fail on "memory is current unless a dirty copy exists", and the shortest
+failure is:
+
+#. A1 GETS line 1, gets E and stores (M).
+#. A1 stops answering.
+#. The tag word of line 1's way cannot be rebuilt, and the way turns LOST.
+#. A2 GETS line 0, which misses in broadcast mode. The QUERY to A1 times out
+   and A1 is set in the failed-agent mask. Line 0 has no owner, so it is
+   written poisoned.
+#. Software clears A1's bit, and A1 rejoins with an empty cache.
+
+Memory of line 1 is stale and not poisoned, and no agent holds the dirty data.
+A GETS for line 1 would now miss, query every agent, find no owner and no
+failed agent, and be granted stale memory in E (design review finding 14).
+
 Decisions for the interface specification
 -----------------------------------------
 
@@ -267,22 +341,28 @@ specification must state each of them.
 #. DAT in after WB_GO has data-valid only from M or O. A PUTX from E (or from
    an E downgraded to S) sends DAT in without data, and memory is not written.
 #. On WB_STALE the agent drops any copy it still holds (counterexample 3).
-#. A PUTX never allocates an entry. PUTX from the owner of an O entry leaves S,
+#. A PUTX never allocates an entry, except after a recovery that finds holders
+   (below). PUTX from the owner of an O entry leaves S,
    or an invalid entry if no sharers are listed.
 #. A QUERY answer is the agent's stable state, I when its copy was taken by
    FWD_X, INV or BINV even with a PUTX outstanding. "Reports M or O" holds only
    for an agent that still has the line.
 #. The rebuild rules of the Errors section above, with two owners, or S beside
    M or E, logged as a protocol error.
-#. A recovered LOST miss with no holders allocates normally. A LOST way whose
-   line has no holders is never reclaimed, so a set in which every way is
-   LOST, UNKNOWN or busy stalls every miss in it without holders, forever if
-   every way is LOST. The specification must bound this case, for example by
-   limiting LOST ways per set. The model avoids it with its second way.
-#. A recovery that waits for an allocatable way keeps its tracker. It should
-   release its recovery context at the rebuild, because the scrub of an UNKNOWN
-   victim in the same set needs a context (the small build has one). The model
-   does not limit contexts.
+#. A recovered miss with no holders allocates normally. If that allocation
+   takes a LOST way, the count goes up by one as for any allocation. "Changes
+   no count" applies to the recovery itself, and without the increment the
+   line that the LOST way stood for would be lost from the count.
+#. A PUTX whose recovery finds holders on a miss is placed like a read. Its
+   result goes into a LOST way, which clears the way even when the result is
+   no entry. With no LOST way the count drops by one (unless it is at its
+   maximum), and a way is allocated only if an entry remains (an O owner with
+   sharers leaves S), which can take a victim and its BINV.
+#. A miss that finds holders in a set with no LOST way and a zero count cannot
+   happen. The model asserts it, and the count must not wrap below zero.
+#. A tag or state-word error on a LOST way leaves it LOST, and a single tag
+   error elsewhere is repaired from the parity word without a visible change.
+   A tag word is made LOST only when it cannot be rebuilt.
 #. The failed-agent mask stops new snoops only, and awaited responses are taken
    (counterexample 2).
 #. A COMP_ACK wait times out like a snoop, and the poison rules of

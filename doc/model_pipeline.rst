@@ -5,10 +5,10 @@ The request pipeline of the home node is modelled cycle by cycle in Murphi
 (``model/wf_pipeline.m``) and checked with rumur. One rule is the clock. It
 advances every stage, table and pool by one cycle from the registered state,
 with the same priorities as the design. The other rules are the outside world:
-a request arrives at a class FIFO, snoops or memory finish for a tracker, and a
-COMP_ACK reaches a tracker or a completion-wait entry. These only set inputs,
-which the next clock edge consumes, so events that meet in one cycle are all
-explored.
+a request arrives at a class FIFO, snoops or memory finish for a tracker, a
+COMP_ACK reaches a tracker or a completion-wait entry, the QUERY answers of a
+recovery are all in, and a filter word fails. These only set inputs, which the
+next clock edge consumes, so events that meet in one cycle are all explored.
 
 Model contents
 --------------
@@ -29,6 +29,25 @@ Model contents
   their wake conditions.
 * Completion of a read into a completion-wait entry, or into the tracker when
   none is free, and retirement of PUTX and BINV trackers.
+* Filter ways that are invalid, valid, UNKNOWN (tag kept) or LOST (no tag),
+  and the saturating lost-line count of the set. The set is in broadcast mode
+  while it has a LOST way or a non-zero count.
+* Allocation in the order of the specification: an invalid way, then a LOST
+  way that no holder holds (the count goes up by one, no snoop), then any
+  valid way that no holder holds, with a BINV tracker.
+* Recovery of a request that hits an UNKNOWN way or misses in broadcast mode.
+  The op takes a QUERY context at C, or parks until one frees. The context is
+  freed when the QUERY answers are in, and the tracker keeps the result
+  (holders found or not) for its replay. Holders found on a miss go into a LOST
+  way, or else allocate and take one line off the count unless it is at its
+  maximum.
+* Posts of UNKNOWN ways to the scrubber. An op that finds no eligible way
+  while an UNKNOWN way exists whose way and line nobody holds posts that way
+  (the first in way order). A post that finds the queue full is dropped. The
+  recovery tracker takes the oldest post, passes the line through the hazard
+  CAM, recovers it with a QUERY and rewrites the way, valid if holders were
+  found and invalid otherwise. Every retirement, that of the recovery tracker
+  included, wakes the ops waiting for a way, which replay and post again.
 
 Sizes
 -----
@@ -48,7 +67,16 @@ class FIFO depth          1 each
 read requests per run     6
 PUTX per run              1
 requests per line         at most 2
+recovery trackers         1
+QUERY contexts            1
+post queue                1
+lost-line count maximum   2
 ========================  =====
+
+These are the sizes of the ``clean`` run. The other runs change some of them
+(see Running). One recovery tracker, one context and a post queue of one
+entry are the small build's recovery resources, or less, and the smallest
+queue is the case in which posts are dropped.
 
 Two completion-wait entries are needed so that both ways of the set can be
 held by completion-wait entries at once, which the HANDOFF case below
@@ -62,10 +90,26 @@ What the model leaves out
   removes its entry. The O to S case of PUTX behaves like a hit and is not
   modelled separately. Snoops, data, sharers and agents are abstracted as the
   nondeterministic delay between commit and completion.
-* ECC errors, LOST and UNKNOWN ways, recovery contexts and their tracker,
-  scrubbing, the debug window and the initialization sweep.
+* The contents of a recovery. A QUERY outcome is "holders found" or "none",
+  and holders can be found only for a line that a read has granted and that
+  has not been back-invalidated or written back. Owner, sharers, failed agents
+  and poison are in the message model.
+* Errors on a way that an op holds, and errors while a row is in flight
+  through D, C or W. Errors strike between lookups, on a valid way that no
+  holder holds, at most ``ERRORS`` times per run. A tag error that the parity
+  word repairs, and any error on a LOST way, has no visible effect and is not
+  modelled.
+* The scrubber's periodic pass. Posts from ops waiting for a way are its only
+  source of work in the model, which makes the progress check stronger, since
+  a lost post is not found again by a later pass.
+* The debug window and the initialization sweep.
 * More than one set or bank, the PLRU state (any eligible way may be chosen),
-  credits, the SNP, AR and RSP arbiters, timeouts and reset.
+  credits, the SNP, AR and RSP arbiters, timeouts and reset. With one set, a
+  retirement of the recovery tracker is also a retirement in the op's set. The
+  separate wake on any recovery retirement, which the design needs for ops in
+  other sets, is checked only as the fault run below.
+* A lost-line count of 4 bits. The model saturates at 2, which is enough to
+  reach a count that is decremented and a count that is stuck at its maximum.
 * Arrival order across more than one pending request per class, because each
   class FIFO holds one request. Arrival times and the order of lines are free.
 * The liveness property. With it, rumur's liveness proof did not finish within
@@ -87,6 +131,11 @@ Invariants
 * A line that a read has granted stays in the filter until its BINV retires
   or a PUTX removes it.
 * Every queued request has a holder ahead of it or holds its line itself.
+* The lines that a read has granted and that no way, BINV or row in flight
+  covers are no more than the LOST ways plus the count, unless the count is at
+  its maximum. A miss that finds holders with no LOST way and a zero count is
+  an assertion.
+* A recovery never meets a victim race on its own line.
 * No tracker is freed twice. When everything is idle every request has
   committed and completed exactly once.
 * Progress. When the run is idle the model returns to its start state, so any
@@ -186,8 +235,45 @@ should become a directed test.
    can retire. With one HANDOFF tracker the waiter for A takes it, completes,
    and releases way 0, so the run passes.
 
+7. Context held through the wait for a way (fault run ``context_held``,
+   design review finding 12).
+
+   * The run starts with both ways UNKNOWN (lines A and B), nobody holding
+     either, and a count of 1, so the set is in broadcast mode.
+   * A read of C misses and takes the only QUERY context.
+   * A read of A and a read of B hit their UNKNOWN ways, find no context and
+     park.
+   * The QUERY for C finds no holders. With the fault, C keeps the context.
+   * C replays and finds no eligible way. Both UNKNOWN lines are held by the
+     parked reads, so nothing can be posted.
+
+   The reads of A and B wait for the context, and C waits for a way that only
+   their recoveries can free. With the context freed when the answers are in,
+   A takes it, rebuilds way 0 and retires, and C is woken.
+
+8. No wake on a recovery retirement (fault run ``recovery_wake``).
+
+   * Same start as case 7. Reads of C and D miss, query one after the other
+     (no holders), find no eligible way and park. C posts way 0 and D posts
+     way 1.
+   * The recovery tracker takes both posts in turn. Nobody holds A or B, so
+     both ways are invalidated and the recovery tracker retires twice.
+
+   With the fault, those retirements wake nobody, and C and D wait with two
+   invalid ways in the set. In the model a recovery retirement is also a
+   retirement in the set, so this run shows that some retirement must wake
+   them. In the design, with many sets, only the wake on any recovery
+   retirement does.
+
+The correct model passes the same start with a post queue of one entry and
+three reads of lines that have no holders, including the case in which a post
+finds the queue full and is dropped, and the one in which a parked op is woken
+by the recovery retirement and posts again (both reached, see Running).
+
 Two errors in the model itself (a reused local variable and a read of an
-undefined value) were found on the way and are not design issues.
+undefined value) were found on the way and are not design issues. The
+generated checker does not compile when an invariant calls a function that
+returns a record, so the invariants pass the newest row as a parameter.
 
 Decisions for the interface specification
 -----------------------------------------
@@ -225,3 +311,31 @@ The model needed each of these, and the specification must state them.
 * Every op that commits writes its row at W. A parked op writes nothing. The
   row used at C is the row in W, else the row written in the previous cycle,
   else the row read at E.
+* An op that needs recovery takes a QUERY context at C. If none is free it
+  parks, and a freed context goes to the parked ops in tracker order, before
+  the op at C. A parked op that gets a context sends its QUERY without another
+  pass through the pipeline.
+* The context is freed in the cycle in which the last QUERY answer is in. The
+  tracker keeps the result, and a recovered op that later waits for a way or a
+  BINV tracker replays with that result and never queries again.
+* Holders found on a miss take the first LOST way in way order, else the
+  normal allocation order, with the count decremented unless it is at its
+  maximum. A recovered miss without holders that reuses a LOST way adds one to
+  the count like any other allocation.
+* A recovered PUTX that finds holders on a miss clears the first LOST way, or
+  else decrements the count. Because a PUTX in this model always removes its
+  entry, it allocates nothing (the message model covers the O case).
+* An op that finds no eligible way posts the first UNKNOWN way in way order
+  whose way and line no holder holds, once per park. A post that finds the
+  queue full is dropped. Every retirement of a recovery tracker wakes every op
+  waiting for a way, in every set, and each replays and posts again. The
+  architecture text says posts are never dropped. The model checks the
+  dropping rule with the wake, and the specification must state which one the
+  design has.
+* The recovery tracker takes the oldest post as soon as it is free. If a
+  holder has taken the line by then, the post is dropped, because that holder
+  reads the way itself. Otherwise the line enters the hazard CAM under the
+  recovery tracker, which issues after new requests. At C it retires without a
+  write if the way is no longer UNKNOWN with that tag, and else takes a context
+  and queries. Its replay writes the way valid if holders were found and
+  invalid otherwise, and it retires in the next cycle.
