@@ -84,8 +84,9 @@ entry:
 - a miss without holders allocates and changes the count only by the LOST way
   it may take
 
-A PUTX replays the same way, but when its result is no entry (the owner
-writing back an EM entry) it takes no way. A scrub rule starts the same
+A PUTX replays the same way. When it leaves no entry (the owner writing back
+an EM entry) it still clears a LOST way or takes its line off the count, but
+allocates nothing. A scrub rule starts the same
 recovery for an idle UNKNOWN way and writes the rebuilt entry into it, which
 leaves the way invalid when nobody holds the line.
 
@@ -114,7 +115,7 @@ The following are checked in every reachable state:
   O copy, an S copy with its UPG in progress, dirty DAT in or forwarded data in
   flight)
 - every live agent holding a line is listed by the entry as owner or sharer,
-  or the entry is UNKNOWN, or the line misses in a set with a LOST way, or an
+  or the entry is UNKNOWN, or the line misses in a set in broadcast mode, or an
   INV, FWD_X or BINV to that agent is in flight, or its writeback has WB_GO
 - the owner of an entry is never also in its sharer field
 - the lost lines (held by a live agent and covered by no entry, BINV, snoop in

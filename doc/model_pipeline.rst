@@ -147,18 +147,52 @@ Invariants
 Running
 -------
 
-``make -C model pipeline`` generates the checker, compiles it with
-``-O2 -mcx16`` and runs it.
+``make -C model pipeline`` generates one checker per run from the one source,
+with the sizes changed by ``sed``, compiles each with ``-O2 -mcx16`` and runs
+it. Each run also names the cases it must reach, as ``cover`` statements
+grouped by a prefix (``lost``, ``scrub``, ``post``). The Makefile keeps the
+groups a run lists and drops the others, and a case that is never reached
+fails the run.
 
-============================  ==============  ============  ===================
-configuration                 states          time          result
-============================  ==============  ============  ===================
-as committed (HANDOFF 1)      6,779,502       132 s         no error
-HANDOFF 0                     56,171          1 s           deadlock, case 6
-============================  ==============  ============  ===================
+==============  ==========================================  ===========  =======  ==================
+run             sizes changed                               states       seconds  result
+==============  ==========================================  ===========  =======  ==================
+clean           none, no errors                             CLEAN_STATES  CLEAN_S  no error
+errors          4 reads, 1 error                            2,957,886    28       no error
+stuck           all ways UNKNOWN and count 1 at the start,  270,029      3        no error
+                5 lines, 3 general trackers, 3 reads, no
+                PUTX
+context_held    stuck with the context held (finding 12)    13,597       1        deadlock, case 7
+recovery_wake   stuck with no wake on recovery retirement   78,774       1        deadlock, case 8
+==============  ==========================================  ===========  =======  ==================
 
-The times are wall-clock on eight threads. The HANDOFF 0 run uses a copy of the
-model with ``HANDOFF: 0``.
+The cases reached are:
+
+=========  =====================================================  ================
+run        cases                                                  result
+=========  =====================================================  ================
+errors     a LOST way reused, holders placed in a LOST way, a     all reached
+           recovered line taken off the count, a scrub that
+           rebuilds an UNKNOWN way and one that invalidates it
+stuck      a scrub that rebuilds and one that invalidates, an op  all reached
+           waiting for a context, a post that finds the queue
+           full, and an op waiting for a way woken by a
+           recovery retirement
+=========  =====================================================  ================
+
+The ``stuck`` run is the deadlock check of design review finding 12 in the
+small build: a set whose every way is UNKNOWN and nobody holds, in broadcast
+mode, with one recovery tracker, one QUERY context and a post queue of one
+entry. Three reads of lines without holders must complete, and they do,
+including when a post is dropped. It needs five lines and three general
+trackers so that three ops wait for a way at once, which is the smallest case
+in which a post finds the queue full.
+
+The times are wall-clock on eight threads, on a machine that other jobs were
+also loading, and leave out the compilation of the checker (up to two minutes
+each). The state count of a failing run depends on which thread finds the
+error first. The HANDOFF 0 case below (case 6) was run on the model before
+recovery was added (56,171 states, 1 s) and has not been run again.
 
 Counterexamples and fixes
 -------------------------

@@ -10,8 +10,8 @@ SHELL := /bin/bash
 # MESSAGE MODEL CONFIGURATIONS
 MESSAGES_RUNS := races recovery lost_ways crossing failure
 races_SET := WAY_COUNT=1 STATE_ERRORS=false TAG_ERRORS=false PARITY_ERRORS=false FAILURE_LIMIT=0
-recovery_SET := WAY_COUNT=1 READ_LIMIT=1 REQUEST_LIMIT=1 FAILURE_LIMIT=0 PARITY_ERRORS=false
-recovery_COVERS := lost
+recovery_SET := WAY_COUNT=1 READ_LIMIT=1 REQUEST_LIMIT=1 FAILURE_LIMIT=0
+recovery_COVERS := lost count
 lost_ways_SET := STATE_ERRORS=false DAMAGE_LIMIT=2 READ_LIMIT=1 REQUEST_LIMIT=1 FAILURE_LIMIT=0
 lost_ways_COVERS := lost pair
 crossing_SET := WAY_COUNT=1 READ_LIMIT=1 FAILURE_LIMIT=0
@@ -31,7 +31,7 @@ failed_clear_EXPECT := memory is current unless a dirty copy exists
 
 # PIPELINE MODEL CONFIGURATIONS
 PIPELINE_RUNS := clean errors stuck
-clean_SET := READS=5
+clean_SET :=
 errors_SET := READS=4 ERRORS=1
 errors_COVERS := lost scrub
 stuck_SET := DAMAGED_START=true LINES=5 GENERAL=3 READS=3 PUTXS=0

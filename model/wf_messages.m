@@ -1063,8 +1063,8 @@ ruleset l: Line; v: Way do
       Serve(l, op, r, rebuilt, v, true);
     else
       assert lostCount > 0 "holders found in a set with no lost line";
-      cover "lost: recovered line taken off the count" lostCount < LOST_MAX;
-      cover "lost: recovered line leaves the count at its maximum" lostCount = LOST_MAX;
+      cover "count: recovered line taken off the count" lostCount < LOST_MAX;
+      cover "count: recovered line leaves the count at its maximum" lostCount = LOST_MAX;
       if lostCount < LOST_MAX then
         lostCount := lostCount - 1;
       endif;
