@@ -142,32 +142,62 @@ did not finish in useful time.
 Configurations and results
 --------------------------
 
-Earlier versions of the full model (both error kinds, one failure, two
-requests) ran past 15 million states in nine minutes without finishing. It is
-therefore run as four cut-down configurations, generated from the one source
-by ``make -C model messages``. The request limits count outstanding requests of
-live agents in the whole system. The races run covers the concurrent GETX, the
-UPG that loses to a GETX and PUTX crossing FWD_S, FWD_X, INV and BINV without
-errors. The crossing run adds errors to a PUTX crossing one read, which
-includes the stale PUTX answering QUERY.
+The full model (both error kinds, one failure, two requests) is far beyond
+what rumur explores in minutes, so it is run as cut-down configurations,
+generated from the one source by ``make -C model messages``. The request
+limits count outstanding requests of live agents in the whole system. The
+races run covers the concurrent GETX, the UPG that loses to a GETX and PUTX
+crossing FWD_S, FWD_X, INV and BINV without errors. The recovery run has one
+way, so a LOST way is the only allocating way and is reused, and the count is
+raised, decremented and saturated. The lost_ways run has two ways, of which
+both may be LOST, so a LOST way and an allocating way exist side by side and
+one LOST way is rebuilt while the other stays LOST. The crossing run adds
+errors to a PUTX crossing one read, which includes the stale PUTX answering
+QUERY.
 
-==============  ================================  =======  ==========  =============  =======
-run             settings                          depth    states      rules fired    seconds
-==============  ================================  =======  ==========  =============  =======
-races           2 requests, no errors, no fail    full     3,304,516   17,905,258     104
-recovery        1 request, both error kinds       full     4,759,046   23,759,861     105
-crossing        1 read and 1 PUTX, both errors    30       6,182,153   25,184,184     112
-failure         1 request, both errors, 1 fail    24       8,657,293   26,853,352     141
-stale_answer    crossing with the answer fault    first    46,390      136,971        1
-==============  ================================  =======  ==========  =============  =======
+==============  ==========================================  =====  ==========  ==========  =======
+run             settings                                    depth  states      rules       seconds
+==============  ==========================================  =====  ==========  ==========  =======
+races           1 way, 2 requests, no errors, no failure    full   R_RACES
+recovery        1 way, 1 request, all errors, no failure    full   R_RECOVERY
+lost_ways       2 ways, 1 request, tag and parity errors,   full   R_LOST_WAYS
+                two damaged ways, no failure
+crossing        1 way, 1 read and 1 PUTX, all errors, no    28     R_CROSSING
+                failure
+failure         1 way, 1 request, all errors, 1 failure     22     R_FAILURE
+stale_answer    crossing with the answer fault              first  R_STALE
+lost_parity     lost_ways with the lost flag outside the    first  R_LOST_PARITY
+                XOR
+failed_clear    failure, no state errors, software clears   first  R_FAILED_CLEAR
+                a failed agent
+==============  ==========================================  =====  ==========  ==========  =======
 
-Every run but ``stale_answer`` reports no error. ``stale_answer`` must fail
-with "QUERY answers name two owners" and does (see below). The runs used eight
-threads on a machine that other jobs were also loading, so the times are an
-upper bound. ``make -C model messages`` took 9 minutes 36 seconds in all,
-compilation included. The state count of a depth-bounded run varies by a few
-tens of percent between runs, because the threads reach states in a different
-order.
+Every run without a fault reports no error and reaches the cases it names:
+
+==========  ==================================================================
+run         cases reached
+==========  ==================================================================
+recovery    a LOST way reused, holders placed in a LOST way, a recovered line
+            taken off the count, and one that leaves the count at its maximum
+lost_ways   a LOST way reused, holders placed in a LOST way, and holders placed
+            in one of two LOST ways
+failure     a recovery that finds no owner while an agent is failed, which
+            poisons the line
+==========  ==================================================================
+
+Each fault run must fail with its own message and does (see below):
+``stale_answer`` with "QUERY answers name two owners", ``lost_parity`` with
+"every holder is covered" and ``failed_clear`` with "memory is current unless
+a dirty copy exists". The runs used eight threads on a machine that other jobs
+were also loading, so the times are an upper bound, and leave out the
+compilation of each checker. ``make -C model messages`` took MSG_TOTAL in all,
+compilation included. The state count of a depth-bounded or failing run varies
+between runs, because the threads reach states in a different order.
+
+In an earlier run on a more heavily loaded machine, recovery took 359
+seconds, races 242 and failure 210. Depth bounds of 28 and 22
+(30 and 24 before the recovery changes) keep crossing and failure within five
+minutes.
 
 What the model leaves out
 -------------------------
@@ -202,6 +232,9 @@ What the model leaves out
 - False timeouts. The home times out only an agent that has stopped and whose
   snoop is still unanswered. An answer already in flight when the timeout fires
   is not modeled (see the decisions below).
+- Some combinations. No run has two ways together with state-word errors or
+  with a failed agent, because ``lost_ways`` has tag and parity errors only and
+  every run with a failure has one way.
 - More than one failed agent. Software never clears the failed-agent mask, and
   the ``failed_clear`` fault run shows what that rule prevents.
 
@@ -286,9 +319,21 @@ outstanding answers QUERY with M. The run fails in 1 second:
    answers M, so the rebuild finds two owners.
 
 With the correct answer (I) the entry is rebuilt as EM owner A2 and the PUTX
-gets WB_STALE. ``crossing`` checks that case. If only A1 had answered M (A2
-having written the line back), the replayed PUTX would send WB_GO to an agent
-in I, which is also an assertion.
+gets WB_STALE. ``crossing`` checks that case. If only A1 answers M, the
+replayed PUTX sends WB_GO to an agent in I, which is also an assertion. The
+run stops at whichever of the two it reaches first, so it accepts both
+messages. With one way and the count, the second is reached through a
+back-invalidation:
+
+#. A1 GETS line 1 and gets E.
+#. A1 sends PUTX for line 1.
+#. A1 GETX line 0. The only way is taken from line 1, and BINV takes A1's
+   copy of line 1 (A1 goes to I).
+#. A parity-word error sets the count to its maximum.
+#. The home takes A1's PUTX, which misses in broadcast mode, and sends QUERY.
+   A1 answers M (the fault), A0 and A2 answer I, and the entry is rebuilt as
+   EM owner A1.
+#. The replayed PUTX sends WB_GO to A1, which holds nothing.
 
 **Lost flag outside the parity XOR (fault check).** The ``lost_parity`` run
 gives a LOST way's tag word a repairable error, and with the fault the repair
@@ -312,7 +357,7 @@ lets software clear a failed agent, which then rejoins with an empty cache. It
 must fail on "memory is current unless a dirty copy exists", and the shortest
 failure is:
 
-#. A1 GETS line 1, gets E and stores (M).
+#. A1 GETX line 1, gets M and stores.
 #. A1 stops answering.
 #. The tag word of line 1's way cannot be rebuilt, and the way turns LOST.
 #. A2 GETS line 0, which misses in broadcast mode. The QUERY to A1 times out

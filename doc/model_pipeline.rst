@@ -92,8 +92,9 @@ What the model leaves out
   nondeterministic delay between commit and completion.
 * The contents of a recovery. A QUERY outcome is "holders found" or "none",
   and holders can be found only for a line that a read has granted and that
-  has not been back-invalidated or written back. Owner, sharers, failed agents
-  and poison are in the message model.
+  has not been back-invalidated or written back. Such a line may also be found
+  without holders, which stands for silent drops. Owner, sharers, failed
+  agents and poison are in the message model.
 * Errors on a way that an op holds, and errors while a row is in flight
   through D, C or W. Errors strike between lookups, on a valid way that no
   holder holds, at most ``ERRORS`` times per run. A tag error that the parity
@@ -129,7 +130,7 @@ Invariants
 * The tag compare made at D on the row read at E agrees with the merged row at
   C for every op that was not race-matched.
 * A line that a read has granted stays in the filter until its BINV retires
-  or a PUTX removes it.
+  or a PUTX removes it, or else the set is in broadcast mode.
 * Every queued request has a holder ahead of it or holds its line itself.
 * The lines that a read has granted and that no way, BINV or row in flight
   covers are no more than the LOST ways plus the count, unless the count is at
@@ -142,7 +143,8 @@ Invariants
   state in which only the clock can fire and changes nothing is a hang. This
   is rumur's default stuttering deadlock check. A livelock is not covered by
   it, but every replay in the model is caused by a retirement or a freed
-  tracker, and both are bounded in a run.
+  tracker, and both are bounded in a run. So are recoveries, because each op
+  queries at most once and each scrub turns an UNKNOWN way valid or invalid.
 
 Running
 -------

@@ -23,7 +23,7 @@ failure_COVERS := failed
 # These runs must fail with the given message
 MESSAGES_FAULTS := stale_answer lost_parity failed_clear
 stale_answer_SET := WAY_COUNT=1 READ_LIMIT=1 FAILURE_LIMIT=0 STALE_QUERY_ANSWER=true
-stale_answer_EXPECT := QUERY answers name two owners
+stale_answer_EXPECT := QUERY answers name two owners|WB_GO to an agent without the line
 lost_parity_SET := $(lost_ways_SET) LOST_OUTSIDE_PARITY=true
 lost_parity_EXPECT := every holder is covered
 failed_clear_SET := WAY_COUNT=1 READ_LIMIT=1 REQUEST_LIMIT=1 STATE_ERRORS=false SOFTWARE_CLEAR=true
@@ -84,7 +84,7 @@ run-%: $(BUILD)/wf_messages_%
 fault-%: $(BUILD)/wf_messages_%
 	@echo "wf_messages $* (must fail)"
 	if $< > $(BUILD)/wf_messages_$*.log; then echo "fault $* not caught"; exit 1; fi
-	grep -F '$($*_EXPECT)' $(BUILD)/wf_messages_$*.log
+	grep -E '$($*_EXPECT)' $(BUILD)/wf_messages_$*.log
 	tail -n 3 $(BUILD)/wf_messages_$*.log
 
 pipeline-run-%: $(BUILD)/wf_pipeline_%

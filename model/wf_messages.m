@@ -3,7 +3,7 @@ const
   LINE_COUNT: 2;
   WAY_COUNT: 2;                    -- filter ways of the one set
   LOST_MAX: 2;                     -- saturated lost-line count (15 in the design)
-  STATE_ERRORS: true;              -- uncorrectable state-word errors, one damaged way at a time
+  STATE_ERRORS: true;              -- uncorrectable state-word errors
   TAG_ERRORS: true;                -- tag words that cannot be rebuilt, leaving a LOST way
   PARITY_ERRORS: true;             -- uncorrectable parity-word errors
   DAMAGE_LIMIT: 1;                 -- UNKNOWN and LOST ways at one time
@@ -28,6 +28,7 @@ type
   ResponseIn: enum { RI_NONE, RI_FWDED, RI_NODATA, RI_INV_ACK, RI_BINV_ACK, RI_QUERY, RI_COMP_ACK };
   ResponseOut: enum { RO_NONE, RO_COMP, RO_COMP_UPG, RO_WB_GO, RO_WB_STALE };
   DataInKind: enum { DI_NONE, DI_WB, DI_BINV };
+  -- FS_STRAY is a valid way whose tag no modelled line has (lost_parity fault only)
   FilterState: enum { FS_INVALID, FS_S, FS_EM, FS_O, FS_UNKNOWN, FS_LOST, FS_STRAY };
   Phase: enum { PH_IDLE, PH_QUERY, PH_REPLAY, PH_SNOOP, PH_ACK, PH_WB, PH_BINV };
 
