@@ -158,21 +158,23 @@ QUERY.
 ==============  ==========================================  =====  ==========  ==========  =======
 run             settings                                    depth  states      rules       seconds
 ==============  ==========================================  =====  ==========  ==========  =======
-races           1 way, 2 requests, no errors, no failure    full   R_RACES
-recovery        1 way, 1 request, all errors, no failure    full   R_RECOVERY
-lost_ways       2 ways, 1 request, tag and parity errors,   full   R_LOST_WAYS
+races           1 way, 2 requests, no errors, no failure    full   3,304,516   17,905,258  195
+recovery        1 way, 1 request, all errors, no failure    full   4,423,681   23,279,686  190
+lost_ways       2 ways, 1 request, tag and parity errors,   full   1,722,542   8,203,243   118
                 two damaged ways, no failure
-crossing        1 way, 1 read and 1 PUTX, all errors, no    28     R_CROSSING
+crossing        1 way, 1 read and 1 PUTX, all errors, no    28     6,273,445   25,885,405  214
                 failure
-failure         1 way, 1 request, all errors, 1 failure     22     R_FAILURE
-stale_answer    crossing with the answer fault              first  R_STALE
-lost_parity     lost_ways with the lost flag outside the    first  R_LOST_PARITY
+failure         1 way, 1 request, all errors, 1 failure     22     9,204,629   28,276,783  199
+stale_answer    crossing with the answer fault              first  51,272      150,517     1
+lost_parity     lost_ways with the lost flag outside the    first  116         195         0
                 XOR
-failed_clear    failure, no state errors, software clears   first  R_FAILED_CLEAR
+failed_clear    failure, no state errors, software clears   first  43,263      109,999     1
                 a failed agent
 ==============  ==========================================  =====  ==========  ==========  =======
 
-Every run without a fault reports no error and reaches the cases it names:
+The races run explores exactly as many states as before the recovery changes
+(3,304,516), so the error-free protocol is unchanged by them. Every run
+without a fault reports no error and reaches the cases it names:
 
 ==========  ==================================================================
 run         cases reached
@@ -190,9 +192,10 @@ Each fault run must fail with its own message and does (see below):
 "every holder is covered" and ``failed_clear`` with "memory is current unless
 a dirty copy exists". The runs used eight threads on a machine that other jobs
 were also loading, so the times are an upper bound, and leave out the
-compilation of each checker. ``make -C model messages`` took MSG_TOTAL in all,
-compilation included. The state count of a depth-bounded or failing run varies
-between runs, because the threads reach states in a different order.
+compilation of each checker. ``make -C model all``, both models, took
+23 minutes in all, compilation included. The state count of a depth-bounded
+or failing run varies between runs, because the threads reach states in a
+different order.
 
 In an earlier run on a more heavily loaded machine, recovery took 359
 seconds, races 242 and failure 210. Depth bounds of 28 and 22
@@ -317,6 +320,9 @@ outstanding answers QUERY with M. The run fails in 1 second:
 #. A state-word error turns the entry UNKNOWN.
 #. The home takes A1's PUTX and sends QUERY. A1 answers M (the fault) and A2
    answers M, so the rebuild finds two owners.
+
+The trace of the last run also has a parity-word error early on, which changes
+nothing here.
 
 With the correct answer (I) the entry is rebuilt as EM owner A2 and the PUTX
 gets WB_STALE. ``crossing`` checks that case. If only A1 answers M, the

@@ -159,14 +159,17 @@ fails the run.
 ==============  ==========================================  ===========  =======  ==================
 run             sizes changed                               states       seconds  result
 ==============  ==========================================  ===========  =======  ==================
-clean           none, no errors                             CLEAN_STATES  CLEAN_S  no error
-errors          4 reads, 1 error                            2,957,886    28       no error
-stuck           all ways UNKNOWN and count 1 at the start,  270,029      3        no error
+clean           none, no errors                             6,779,502    99       no error
+errors          4 reads, 1 error                            2,957,886    21       no error
+stuck           all ways UNKNOWN and count 1 at the start,  270,029      2        no error
                 5 lines, 3 general trackers, 3 reads, no
                 PUTX
-context_held    stuck with the context held (finding 12)    13,597       1        deadlock, case 7
-recovery_wake   stuck with no wake on recovery retirement   78,774       1        deadlock, case 8
+context_held    stuck with the context held (finding 12)    12,774       0        deadlock, case 7
+recovery_wake   stuck with no wake on recovery retirement   69,208       1        deadlock, case 8
 ==============  ==========================================  ===========  =======  ==================
+
+The clean run explores exactly as many states as the model before recovery
+was added (6,779,502), so the error-free pipeline is unchanged by it.
 
 The cases reached are:
 
@@ -191,8 +194,8 @@ trackers so that three ops wait for a way at once, which is the smallest case
 in which a post finds the queue full.
 
 The times are wall-clock on eight threads, on a machine that other jobs were
-also loading, and leave out the compilation of the checker (up to two minutes
-each). The state count of a failing run depends on which thread finds the
+also loading, and leave out the compilation of each checker. ``make -C model
+all`` took 23 minutes for both models, compilation included. The state count of a failing run depends on which thread finds the
 error first. The HANDOFF 0 case below (case 6) was run on the model before
 recovery was added (56,171 states, 1 s) and has not been run again.
 
