@@ -195,9 +195,10 @@ in which a post finds the queue full.
 
 The times are wall-clock on eight threads, on a machine that other jobs were
 also loading, and leave out the compilation of each checker. ``make -C model
-all`` took 23 minutes for both models, compilation included. The state count of a failing run depends on which thread finds the
-error first. The HANDOFF 0 case below (case 6) was run on the model before
-recovery was added (56,171 states, 1 s) and has not been run again.
+all`` took 23 minutes for both models, compilation included. The state count
+of a failing run depends on which thread finds the error first. The HANDOFF 0
+case below (case 6) was run on the model before recovery was added (56,171
+states, 1 s) and has not been run again.
 
 Counterexamples and fixes
 -------------------------
