@@ -52,6 +52,7 @@ messages: $(addprefix run-,$(MESSAGES_RUNS)) $(addprefix fault-,$(MESSAGES_FAULT
 pipeline: $(addprefix pipeline-run-,$(PIPELINE_RUNS)) $(addprefix pipeline-fault-,$(PIPELINE_FAULTS))
 
 $(BUILD):
+	@command -v $(RUMUR) > /dev/null || { echo "$(RUMUR) is not installed (Debian package rumur)" >&2; exit 1; }
 	mkdir -p $@
 
 empty :=

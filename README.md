@@ -79,7 +79,8 @@ make lint test elab
   judged. `python3 scripts/mutants.py draw --seed N` then removes the rows that are gone or do not
   build and draws replacements from the same units and kinds.
 - `make synth`: synthesis of both builds at the slow corner, reports in `build/synth/`.
-- `make model`: the rumur protocol models (outside CI).
+- `make model`: the rumur protocol models (outside CI; Debian package `rumur`, about 25 minutes on
+  8 cores).
 
 CI runs `make lint test elab`, then `make test SIM=verilator`, which runs the same tests in
 Verilator, and then `make mutants`.
