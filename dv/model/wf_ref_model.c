@@ -180,6 +180,10 @@ static uint64_t dead_mask = 0;
 static int recovery_any = 0;    /* filter errors land where the testbench cannot tell */
 static int damage_injected = 0; /* an uncorrectable error may be found by a debug read */
 static int *lost_ways = NULL;   /* LOST ways per set */
+static char *bcast_sets = NULL; /* a debug read found the set in broadcast mode */
+static char *inj_sets = NULL;   /* sets that a row write may have taken while injection was armed */
+static int inj_armed = 0;
+static long query_known = 0, query_broadcast = 0, query_inj_set = 0, query_anywhere = 0;
 
 static void fail(long cycle, uint64_t line, const char *fmt, ...) {
   va_list ap;
@@ -566,6 +570,10 @@ WF_DPI void ref_init(int agents, int large, int slice, int sets, int ways, int v
   verbose = verb;
   free(lost_ways);
   lost_ways = (int *)calloc((size_t)sets, sizeof(int));
+  free(bcast_sets);
+  bcast_sets = (char *)calloc((size_t)sets, 1);
+  free(inj_sets);
+  inj_sets = (char *)calloc((size_t)sets, 1);
 }
 
 WF_DPI void ref_reset(void) {
@@ -602,6 +610,10 @@ WF_DPI void ref_reset(void) {
   open_queries = 0;
   dead_mask = 0;
   if (lost_ways) memset(lost_ways, 0, sizeof(int) * (size_t)sf_sets);
+  if (bcast_sets) memset(bcast_sets, 0, (size_t)sf_sets);
+  if (inj_sets) memset(inj_sets, 0, (size_t)sf_sets);
+  inj_armed = 0;
+  query_known = query_broadcast = query_inj_set = query_anywhere = 0;
 }
 
 WF_DPI int ref_errors(void) { return (int)errors; }
@@ -618,6 +630,13 @@ WF_DPI void ref_print_rows(void) {
   printf("protocol rows:");
   for (int i = 0; i < NUM_ROWS; i++) printf(" %s=%ld", row_names[i], row_count[i]);
   printf("\n");
+  if (query_known + query_broadcast + query_inj_set + query_anywhere) {
+    long sets = 0;
+    for (int i = 0; i < sf_sets; i++) sets += inj_sets[i];
+    printf("QUERY broadcasts accepted: %ld for known UNKNOWN entries, %ld for misses in broadcast mode, "
+           "%ld in the %ld sets written while injection was armed, %ld with damage anywhere\n",
+           query_known, query_broadcast, query_inj_set, sets, query_anywhere);
+  }
 }
 
 WF_DPI int ref_open(void) { return (int)(open_requests + open_binvs + open_queries); }
@@ -747,6 +766,7 @@ WF_DPI void ref_port_req(long long cycle, int agent, int op, long long line, int
     while (*p) p = &(*p)->line_next;
     *p = q;
   }
+  if (inj_armed && q->ln) inj_sets[line_set(q->ln->addr)] = 1;
   open_requests++;
   note("c%lld req a%d txn %d %s line 0x%llx%s", cycle, agent, txn, op_names[op & 7], line, q->misrouted ? " (error)" : "");
 }
@@ -846,9 +866,24 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
   note("c%lld snp op %d dest 0x%llx req a%d txn %d htag 0x%x line 0x%llx", cycle, op, dest, req_agent, req_txn, htag, line);
   if (op == SNP_QUERY) {
     line_t *l = find_line((uint64_t)line, 1);
-    int lost = lost_ways[line_set(l->addr)] && (!l->dir_valid || l->dir_lost);
-    if (!l->dir_unknown && !lost && !recovery_any)
-      fail(cycle, l->addr, "QUERY for a line whose entry has no uncorrectable error");
+    int set = line_set(l->addr);
+    int broadcast = lost_ways[set] || bcast_sets[set];
+    int miss = !l->dir_valid || l->dir_lost;
+    int recovery_tracker = (htag >> 2) >= (large_build ? 62 : 31);
+    /* Injections in repeat mode land in rows the testbench cannot name, so a QUERY is accepted
+       anywhere in a set that a request reached while injection was armed, and nowhere else. */
+    if (l->dir_unknown)
+      query_known++;
+    else if (!recovery_tracker && miss && broadcast)
+      query_broadcast++;
+    else if (recovery_any)
+      query_anywhere++;
+    else if (inj_sets[set])
+      query_inj_set++;
+    else if (recovery_tracker)
+      fail(cycle, l->addr, "QUERY of recovery tracker %d for a line whose way is not UNKNOWN", htag >> 2);
+    else
+      fail(cycle, l->addr, "QUERY for a line that neither hits an UNKNOWN way nor misses in a set in broadcast mode");
     if (live(d) != live(all_agents()))
       fail(cycle, l->addr, "QUERY to mask 0x%llx, expected every agent that has not failed 0x%llx",
            (unsigned long long)d, (unsigned long long)live(all_agents()));
@@ -1170,6 +1205,17 @@ WF_DPI void ref_sf_unknown(long long line) {
 
 WF_DPI void ref_damage_injected(void) { damage_injected = 1; }
 
+/* Injection armed or disarmed. The next row write may belong to any request already open. */
+WF_DPI void ref_inj_armed(int on) {
+  inj_armed = on;
+  if (!on) return;
+  damage_injected = 1;
+  for (int a = 0; a < MAX_AGENTS; a++)
+    for (int t = 0; t < MAX_TXN; t++)
+      for (req_t *r = by_agent_txn[a][t]; r; r = r->next)
+        if (r->ln) inj_sets[line_set(r->ln->addr)] = 1;
+}
+
 WF_DPI void ref_recovery_any(int on) {
   recovery_any = on;
   if (on) damage_injected = 1;
@@ -1266,6 +1312,10 @@ WF_DPI int ref_dbg_check_set(long long cycle, int set, int sync) {
   if (count > 0 && !damage_injected) fail(cycle, 0, "set %d has lost-line count %d with no error injected", set, count);
   /* broadcast mode: a LOST way or a non-zero lost-line count */
   int broadcast = lost || count > 0;
+  if (broadcast)
+    bcast_sets[set] = 1;
+  else if (count == 0)
+    bcast_sets[set] = 0;
   int held_outside = 0;
   if (sync) lost_ways[set] = lost;
   if (lost && !damage_injected) fail(cycle, 0, "set %d has %d LOST ways with no error injected", set, lost);

@@ -2551,8 +2551,10 @@ class wf_tb_env;
     end
     if (drv.req_valid && inj_armed) inj_reqs++;
     if (drv.psel && drv.penable && drv.pwrite && o.pready === 1'b1 &&
-        drv.paddr[11:2] == RegInjCtrl[11:2] && drv.pstrb[0])
+        drv.paddr[11:2] == RegInjCtrl[11:2] && drv.pstrb[0]) begin
       inj_armed = drv.pwdata[4];
+      ref_inj_armed(int'(inj_armed));
+    end
   endfunction
 
   // ONE CLOCK

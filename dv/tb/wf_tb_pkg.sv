@@ -125,6 +125,7 @@ package wf_tb_pkg;
   import "DPI-C" function int ref_line_unknown(longint line);
   import "DPI-C" function int ref_lost_count(longint line);
   import "DPI-C" function void ref_recovery_any(int on);
+  import "DPI-C" function void ref_inj_armed(int on);
   import "DPI-C" function int ref_dbg_begin();
   import "DPI-C" function int ref_dbg_set(int i);
   import "DPI-C" function void ref_dbg_way(
