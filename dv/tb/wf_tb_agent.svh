@@ -62,6 +62,7 @@ class wf_tb_agent;
   bit                 mute_ack;  // no COMP_ACK
   int unsigned        late_delay;  // a withheld answer is sent this late, 0 for never
   bit                 dead;
+  bit                 failing;  // COMP_ACK withheld, snoops still answered
   bit                 hw_failed;  // the home has reported this agent failed
   held_rsp_t          held_rsp                                                        [$];
   held_dat_t          held_dat                                                        [$];
@@ -109,6 +110,7 @@ class wf_tb_agent;
     mute_ack = 0;
     late_delay = 0;
     dead = 0;
+    failing = 0;
     hw_failed = 0;
     snoops_seen = 0;
     poisoned_loads = 0;
@@ -305,10 +307,19 @@ class wf_tb_agent;
     rsp_q.push_back(f);
   endfunction
 
+  // With failing_delay set, an agent that withholds its COMP_ACK keeps answering snoops until
+  // the home declares it failed, and those answers reach the home failing_delay cycles late.
+  // A dirty BINV answer can then be sent before the failure and arrive after it.
   function void send_ack(home_tag_t htag);
     if (mute_ack) begin
       if (late_delay != 0) hold_rsp(RSP_COMP_ACK, htag, late_delay);
-      die();
+      if (cfg.failing_delay != 0) begin
+        failing = 1;
+        traffic = 0;
+        if (cfg.verbose) $display("%0d: agent %0d withholds its COMP_ACK and is failing", now, id);
+      end else begin
+        die();
+      end
       return;
     end
     send_rsp(RSP_COMP_ACK, htag, ack_delay);
@@ -348,6 +359,7 @@ class wf_tb_agent;
   endfunction
 
   function int unsigned sdelay(snp_op_e op);
+    if (failing) return cfg.failing_delay;
     return snp_delay_ops[op] ? snp_delay : 0;
   endfunction
 
@@ -556,7 +568,9 @@ class wf_tb_agent;
       end
       RSPO_WB_STALE: begin
         if (p.op != 3'(REQ_PUTX)) tb_error(now, $sformatf("%s WB_STALE for op %0d", name(), p.op));
-        if (st != ST_I)
+        // The copy was downgraded while the PUTX waited, and the clean S copy left is dropped.
+        if (st == ST_S) set_state(p.line, ST_I);
+        else if (st != ST_I)
           tb_error(now, $sformatf(
                    "%s WB_STALE for line %h still held in %s", name(), p.line, st.name()));
         finish(txn);

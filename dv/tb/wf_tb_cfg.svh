@@ -45,6 +45,7 @@ class wf_tb_cfg;
   // AGENTS
   int unsigned ack_delay         = 0;  // extra cycles before every COMP_ACK
   int unsigned snp_delay         = 0;  // extra cycles before every snoop answer
+  int unsigned failing_delay     = 0;  // answers of an agent that withheld its COMP_ACK, 0 for none
   bit          dbg_check         = 0;  // read the filter through the debug window at the end
 
   // ERROR INJECTION DURING A THROUGHPUT RUN
@@ -118,6 +119,7 @@ class wf_tb_cfg;
     void'($value$plusargs("hot_pct=%d", hot_pct));
     void'($value$plusargs("fill=%d", fill_lines));
     void'($value$plusargs("snp_delay=%d", snp_delay));
+    void'($value$plusargs("failing_delay=%d", failing_delay));
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("inj_rotate=%d", inj_rotate));
     void'($value$plusargs("scrub=%d", scrub_interval));

@@ -1916,7 +1916,9 @@ class wf_tb_env;
                             tput_rates[1],
                             100.0 * tput_rates[1] / tput_rates[0]
                             ));
-            if (tput_rates[1] * 100.0 < tput_rates[0] * real'(cfg.min_err_pct))
+            if (cfg.min_err_pct == 0)
+              notes.push_back("throughput with errors not checked: no target is set for this run");
+            else if (tput_rates[1] * 100.0 < tput_rates[0] * real'(cfg.min_err_pct))
               tb_error(now, $sformatf(
                        "throughput with errors %0.3f is below %0d%% of the clean %0.3f",
                        tput_rates[1],
@@ -2021,6 +2023,7 @@ class wf_tb_env;
         CMD_MARK_FAILED: begin
           agents[c.agent].hw_failed = 1;
           expected_failed[c.agent]  = 1'b1;
+          if (agents[c.agent].failing) agents[c.agent].die();
         end
         CMD_EXPECT_STATE: begin
           if (agents[c.agent].state_of(c.line) != agent_state_e'(c.value))
