@@ -869,7 +869,7 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
     int set = line_set(l->addr);
     int broadcast = lost_ways[set] || bcast_sets[set];
     int miss = !l->dir_valid || l->dir_lost;
-    int recovery_tracker = (htag >> 2) >= (large_build ? 62 : 31);
+    int recovery_tracker = (htag >> 2) >= (large_build ? 62 : 31) && (htag >> 2) < (large_build ? 64 : 32);
     /* Injections in repeat mode land in rows the testbench cannot name, so a QUERY is accepted
        anywhere in a set that a request reached while injection was armed, and nowhere else. */
     if (l->dir_unknown)
