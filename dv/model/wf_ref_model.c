@@ -630,6 +630,9 @@ WF_DPI void ref_print_rows(void) {
   printf("protocol rows:");
   for (int i = 0; i < NUM_ROWS; i++) printf(" %s=%ld", row_names[i], row_count[i]);
   printf("\n");
+}
+
+WF_DPI void ref_print_queries(void) {
   if (query_known + query_broadcast + query_inj_set + query_anywhere) {
     long sets = 0;
     for (int i = 0; i < sf_sets; i++) sets += inj_sets[i];

@@ -2677,6 +2677,7 @@ class wf_tb_env;
     end
     foreach (notes[k]) $display("note: %s", notes[k]);
     if (cfg.verbose || rows.size() == 0) ref_print_rows();
+    ref_print_queries();
     $display(
         "requests issued %0d, memory reads %0d (%0d errors), writes %0d (%0d errors), cycles %0d",
         total_issued(), mem.reads, mem.read_errors, mem.writes, mem.write_errors, now);

@@ -17,6 +17,7 @@ package wf_tb_pkg;
   import "DPI-C" function int ref_row_count(int row);
   import "DPI-C" function int ref_row_index(string name);
   import "DPI-C" function void ref_print_rows();
+  import "DPI-C" function void ref_print_queries();
   import "DPI-C" function int ref_open();
   import "DPI-C" function void ref_state(
     longint cycle,
