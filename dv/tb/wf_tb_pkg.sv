@@ -17,6 +17,7 @@ package wf_tb_pkg;
   import "DPI-C" function int ref_row_count(int row);
   import "DPI-C" function int ref_row_index(string name);
   import "DPI-C" function void ref_print_rows();
+  import "DPI-C" function void ref_print_queries();
   import "DPI-C" function int ref_open();
   import "DPI-C" function void ref_state(
     longint cycle,
@@ -125,6 +126,7 @@ package wf_tb_pkg;
   import "DPI-C" function int ref_line_unknown(longint line);
   import "DPI-C" function int ref_lost_count(longint line);
   import "DPI-C" function void ref_recovery_any(int on);
+  import "DPI-C" function void ref_inj_armed(int on);
   import "DPI-C" function int ref_dbg_begin();
   import "DPI-C" function int ref_dbg_set(int i);
   import "DPI-C" function void ref_dbg_way(
