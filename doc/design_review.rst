@@ -251,3 +251,63 @@ Findings
      - INJ_CTRL.WORD 3 damages the tag words of two ways of one row in one write.
      - ``top_ue_tag_two``, ``top_lost_pair``, ``top_lost_count`` and their large-build copies;
        ``top_dmg_random_*``
+   * - 31
+     - Small build, scrubber stopped. The recovery queue is full of lines that are held. A request
+       finds every way of its set UNKNOWN and unheld, and its post is refused. The queued lines are
+       then dropped because they are held, no recovery tracker runs, nothing retires in the set,
+       and the request waits for ever.
+     - hang
+     - Every request waiting for a way is also woken whenever a line leaves the queue, taken or
+       dropped, so a refused post is always made again once the queue has room.
+     - recovery unit bench ``trk_rcv_small`` and ``trk_rcv_large`` (wake on a dropped line);
+       ``make model`` (pipeline model, stuck run, and a fault run without the wake that deadlocks).
+       No top-level test builds the full queue of held lines.
+   * - 32
+     - A recovery tracker recovers a line whose failed agent held it in M. Every other agent
+       answers I and the way is invalidated, so a later GETS reads stale memory without poison.
+     - data corruption
+     - The poison rule of a recovery without an M, O or E answer while any agent is failed also
+       binds a recovery tracker, which writes the line poisoned before it retires.
+     - recovery unit bench ``trk_rcv_small`` and ``trk_rcv_large``; ``top_failed_owner`` covers
+       the same rule for a request
+   * - 33
+     - An agent that answers late is declared failed and goes on sending reads. A GETS lists it as
+       a sharer, a later GETX leaves it out of the INV mask, and its loads return stale data.
+     - data corruption
+     - A read-class request from a failed agent gets the error completion of a misrouted read and
+       is logged as a REQ error. A PUTX from it is served normally.
+     - ``top_failed_requester``; recovery unit bench; ``top_fail_random`` and
+       ``top_large_fail_random`` (random, with a failing agent)
+   * - 34
+     - A failed agent's late COMP_ACK arrives after its completion-wait entry has been allocated
+       four more times and its 2-bit epoch matches again, while the entry waits for another
+       agent. The ack releases the line early and a later forward finds no data.
+     - data corruption
+     - A COMP_ACK or DAT-in beat is accepted only from the agent that its home index waits for.
+     - ``top_comp_ack_wrap``; the DAT-in check only by its assertion in every test
+   * - 35
+     - A QUERY times out on a silent agent while another agent answered E. The line is written
+       poisoned although the clean E copy equals memory, and a later read returns poison.
+     - data loss, detected
+     - A QUERY timeout writes the line poisoned only when no answer was M, O or E.
+     - ``top_timeout_query`` (owner answered), ``top_timeout_query_no_owner``
+   * - 36
+     - A parity-word error, or an allocation that reuses a LOST way, leaves the set in broadcast
+       mode until the lost line is requested again with holders. With such errors at one per
+       1,000 requests, about 95 of 2,048 sets in broadcast mode saturate the RSP-in lanes after
+       about 95,000 requests.
+     - performance
+     - None. The count is the plan's way to keep lost tags from stopping allocation, and a sticky
+       maximum is its safe answer to a lost parity word. The error-rate figure is measured with
+       tag-word and state-word errors, as the plan's budget assumes, and the README lists the
+       limitation.
+     - ``perf_large_err_rate`` (tag and state words); ``top_dmg_random_*`` (all words, coherence
+       only)
+   * - 37
+     - Gaps in the specification: the number of QUERY contexts and the wait for one, the name of
+       the timeout register, whether a held LOST way takes a rebuilt line and where the count
+       stops, the entry written after an UNKNOWN hit with no holder, a PUTX recovered on a miss,
+       and a promise that a posted set frees a way within one recovery.
+     - specification gap
+     - Each is now stated in the interface specification.
+     - ``top_lost_count``, ``top_lost_reuse``, ``top_all_lost``; pipeline unit tests
