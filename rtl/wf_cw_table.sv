@@ -126,4 +126,9 @@ module wf_cw_table
   `WF_ASSERT(a_fill1, alloc_valid_i[1] |=> fill_valid_i[1] && fill_cw_i[1] == $past(alloc_cw_i[1]))
   `WF_ASSERT_NEVER(a_present_not_release, (rel_present_i & ~rel_sel_q) != '0)
 
+  // An accepted COMP_ACK can cross the timeout of its wait by one cycle and is then ignored.
+  for (genvar c = 0; c < NumCw; c++) begin : g_ack_check
+    `WF_ASSERT(a_ack_expected, comp_ack_i[c] |-> state_q[c] == CW_WAIT || $past(svc_load_i[c]))
+  end
+
 endmodule

@@ -150,6 +150,7 @@ module wf_tracker_table
   trk_mask_t busy_binv;
   trk_mask_t binv_need;
   trk_mask_t wait_binv;
+  trk_mask_t ack_wait;
   trk_mask_t parked;
   trk_mask_t race_match;
   trk_mask_t entry_hold;
@@ -296,6 +297,7 @@ module wf_tracker_table
         .busy_binv_o    (busy_binv[t]),
         .binv_need_o    (binv_need[t]),
         .wait_binv_o    (wait_binv[t]),
+        .ack_wait_o     (ack_wait[t]),
         .parked_o       (parked[t]),
         .race_match_o   (race_match[t]),
         .snp_hold_o     (entry_hold[t]),
@@ -510,12 +512,22 @@ module wf_tracker_table
   end
 
   // EPOCHS
+  // A COMP_ACK wait that times out also moves its epoch on, because the entry may stay free
+  // and the failed agent's late COMP_ACK must then be dropped.
   logic [NumHomeIdx-1:0][EpochW-1:0] epoch_q;
+  logic [NumHomeIdx-1:0] ack_expire;
+
+  assign ack_expire = svc_load & {{NumCw{1'b1}}, ack_wait};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
     end else begin
+      for (int unsigned i = 0; i < NumHomeIdx; i++) begin
+        if (ack_expire[i]) begin
+          epoch_q[i] <= epoch_q[i] + 1'b1;
+        end
+      end
       for (int unsigned t = 0; t < NumTrk; t++) begin
         if (alloc_hit[t] || res_binv_dec[t]) begin
           epoch_q[t] <= epoch_q[t] + 1'b1;
@@ -908,6 +920,7 @@ module wf_tracker_table
   `WF_ASSERT_NEVER(a_rcv_alloc_busy,
                    alloc_valid_i && alloc_kind_i == ALLOC_RCV && !free[alloc_trk_i])
   `WF_ASSERT_NEVER(a_rcv_no_binv, res_valid_i && res_i.binv_valid && RcvMask[res_i.binv_trk])
+  `WF_ASSERT_NEVER(a_ack_expire_alloc, (ack_expire[NumTrk-1:0] & (alloc_hit | res_binv_dec)) != '0)
   `WF_ASSERT_NEVER(a_rcv_no_rsp, (rsp_load & RcvMask) != '0)
   `WF_ASSERT_NEVER(a_rcv_no_dout, (dout_load & RcvMask) != '0)
   `WF_ASSERT_NEVER(a_rcv_no_read,

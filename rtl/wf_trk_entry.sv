@@ -72,6 +72,7 @@ module wf_trk_entry
     output logic        busy_binv_o,
     output logic        binv_need_o,
     output logic        wait_binv_o,
+    output logic        ack_wait_o,
     output logic        parked_o,
     output logic        race_match_o,
     output logic        snp_hold_o,
@@ -298,6 +299,7 @@ module wf_trk_entry
   assign busy_binv_o = binv_q && phase_q != PH_IDLE;
   assign binv_need_o = binv_need_q;
   assign wait_binv_o = phase_q == PH_WAIT_BINV;
+  assign ack_wait_o = phase_q == PH_WAIT_ACK;
   assign parked_o = parked_q;
   assign rpl_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && !rebuild_q && !late_race_i;
   assign rebuild_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && rebuild_q;
@@ -687,6 +689,9 @@ module wf_trk_entry
                    late_race_i && phase_q != PH_ENTRANCE && phase_q != PH_RPL_READY)
   `WF_ASSERT_NEVER(a_late_race_selected, late_race_i && (rpl_sel_q || rpl_load_i))
   `WF_ASSERT_NEVER(a_late_binv_phase, late_binv_i && !(phase_q == PH_ACTIVE && binv_q))
+  // An accepted COMP_ACK can cross the timeout of its wait by one cycle and is then ignored.
+  `WF_ASSERT(a_ack_expected, comp_ack_i |-> (phase_q == PH_ACTIVE && sent_q) || ack_wait_o || $past
+                             (svc_load_i && ack_wait_o))
 
   // recovery trackers
   `WF_ASSERT_NEVER(a_rcv_alloc_kind, alloc_hit_i && ((alloc_kind_i == ALLOC_RCV) != IsRcv))
