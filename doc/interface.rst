@@ -185,13 +185,13 @@ Every flit is a packed structure, listed from its most significant field. Field 
    * - grant
      - 0 I, 1 S, 2 E, 3 M
 
-The home tag (``htag``) names a tracker (index 0 to 63 / 31) or a completion-wait entry (64 to 79
-/ 32 to 39) with a two-bit epoch that advances each time the entry is allocated, and again when
-its wait for COMP_ACK times out. The home puts it on every SNP, COMP, COMP_UPG, WB_GO and DAT out,
-and agents return it unchanged on every response, COMP_ACK and DAT-in beat. The SNP ``dest`` field has one bit per agent, and the fabric delivers a
-copy of the flit to every agent whose bit is set. ``req_agent`` and ``req_txn`` name the requester
-that a forwarded owner sends its data to. DAT beats carry ``beat`` 0 and then 1; the first holds
-bytes 0 to 31 of the line.
+The home tag (``htag``) names a tracker (index 0 to 63 / 31) or a completion-wait entry (64 to 79 /
+32 to 39) with a two-bit epoch that advances each time the entry is allocated, and again when its
+wait for COMP_ACK times out. The home puts it on every SNP, COMP, COMP_UPG, WB_GO and DAT out, and
+agents return it unchanged on every response, COMP_ACK and DAT-in beat. The SNP ``dest`` field has
+one bit per agent, and the fabric delivers a copy of the flit to every agent whose bit is set.
+``req_agent`` and ``req_txn`` name the requester that a forwarded owner sends its data to. DAT
+beats carry ``beat`` 0 and then 1; the first holds bytes 0 to 31 of the line.
 
 Credits and flow control
 ------------------------

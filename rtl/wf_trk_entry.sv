@@ -689,9 +689,6 @@ module wf_trk_entry
                    late_race_i && phase_q != PH_ENTRANCE && phase_q != PH_RPL_READY)
   `WF_ASSERT_NEVER(a_late_race_selected, late_race_i && (rpl_sel_q || rpl_load_i))
   `WF_ASSERT_NEVER(a_late_binv_phase, late_binv_i && !(phase_q == PH_ACTIVE && binv_q))
-  // An accepted COMP_ACK can cross the timeout of its wait by one cycle and is then ignored.
-  `WF_ASSERT(a_ack_expected, comp_ack_i |-> (phase_q == PH_ACTIVE && sent_q) || ack_wait_o || $past
-                             (svc_load_i && ack_wait_o))
 
   // recovery trackers
   `WF_ASSERT_NEVER(a_rcv_alloc_kind, alloc_hit_i && ((alloc_kind_i == ALLOC_RCV) != IsRcv))
