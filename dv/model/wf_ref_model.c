@@ -70,6 +70,7 @@ enum {
   ROW_ERR_PUTX,
   ROW_BINV,
   ROW_VICTIM_RACE,
+  ROW_ERR_FAILED,
   NUM_ROWS
 };
 
@@ -78,7 +79,8 @@ static const char *row_names[NUM_ROWS] = {
     "getx_miss", "getx_s",      "getx_em_r",   "getx_o_r",    "getx_em_x",    "getx_o_x",
     "upg_miss",  "upg_s_exact", "upg_s_not",   "upg_em_r",    "upg_o_r",      "upg_o_sharer",
     "upg_em_x",  "upg_o_x",     "putx_miss",   "putx_s",      "putx_em_r",    "putx_o_r",
-    "putx_em_x", "putx_o_x",    "err_read",    "err_putx",    "binv",        "victim_race"};
+    "putx_em_x", "putx_o_x",    "err_read",    "err_putx",    "binv",        "victim_race",
+    "err_failed"};
 
 static const char *op_names[8] = {"GETS", "GETX", "UPG", "PUTX", "RSV4", "RSV5", "RSV6", "RSV7"};
 static const char *st_names[5] = {"I", "S", "E", "O", "M"};
@@ -135,6 +137,9 @@ struct req_s {
   long last_resp;
   int snp_htag, cpl_htag, beats, dat_poison, dat_grant;
   int dead;          /* the requester has failed, no COMP_ACK follows */
+  int must_err;      /* read that reached the home after FAILED showed its agent */
+  int fail_err;      /* error completion of a read from a failed agent */
+  int bypassed;      /* a later request of the line started first */
   int expect_poison; /* the owner failed, memory data must come poisoned */
   uint64_t dat_token;
   req_t *next;
@@ -177,6 +182,8 @@ static uint64_t dat_in_token[MAX_HTAG];
 static int dat_in_poison[MAX_HTAG], dat_in_valid[MAX_HTAG], dat_in_src[MAX_HTAG];
 static long open_requests = 0, open_binvs = 0, open_queries = 0;
 static uint64_t dead_mask = 0;
+static uint64_t failed_mask = 0; /* agents the testbench has seen in FAILED */
+static long fail_reads_err = 0, fail_reads_served = 0, fail_reads_required = 0;
 static int recovery_any = 0;    /* filter errors land where the testbench cannot tell */
 static int damage_injected = 0; /* an uncorrectable error may be found by a debug read */
 static int *lost_ways = NULL;   /* LOST ways per set */
@@ -241,6 +248,10 @@ static uint64_t line_tag(uint64_t line) {
 }
 
 static uint64_t live(uint64_t mask) { return mask & ~dead_mask; }
+
+/* A read from an agent that has stopped answering may reach admission before or after the home
+   fails the agent, so either the normal completion or the error completion is taken. */
+static int fail_read(req_t *q) { return !q->misrouted && q->op != OP_PUTX && (q->dead || q->must_err); }
 
 /* LINE TABLE */
 static size_t hash_line(uint64_t a) { return (size_t)((a * 0x9E3779B97F4A7C15ULL) >> 20); }
@@ -543,16 +554,30 @@ static void start(req_t *q, long cycle) {
            q->agent);
     l->query_done = 0;
     if (l->binv_done >= 0 && l->binv_done >= l->binv_started && q->arrive <= l->binv_started) row_count[ROW_VICTIM_RACE]++;
-    /* Each class keeps arrival order; a PUTX may pass reads stalled in the other class. */
+    /* Each class keeps arrival order; a PUTX may pass reads stalled in the other class. A read
+       from a failed agent may have had its error completion at admission, so passing it is an
+       error only if it is later served normally. */
     for (req_t *w = l->waiting; w && w != q; w = w->line_next)
       if ((w->op == OP_PUTX) == (q->op == OP_PUTX)) {
+        if (fail_read(w)) {
+          w->bypassed = 1;
+          continue;
+        }
         fail(cycle, l->addr, "%s from agent %d (arrived cycle %ld) served before %s from agent %d (arrived cycle %ld)",
              op_names[q->op], q->agent, q->arrive, op_names[w->op], w->agent, w->arrive);
         break;
       }
+    if (q->bypassed)
+      fail(cycle, l->addr, "%s from agent %d (arrived cycle %ld) served normally after a later request of the line",
+           op_names[q->op], q->agent, q->arrive);
     unlink_waiting(q);
     l->active = q;
   }
+  if (q->must_err)
+    fail(cycle, q->line, "%s from agent %d txn %d served normally, it arrived after FAILED showed the agent",
+         op_names[q->op], q->agent, q->txn);
+  else if (fail_read(q))
+    fail_reads_served++;
   lookup(q);
   if (l) dir_owner_failed(l);
   note("c%ld start a%d txn %d %s line 0x%llx row %s fwd %d->%d inv 0x%llx cpl %s grant %s", cycle, q->agent, q->txn,
@@ -609,6 +634,8 @@ WF_DPI void ref_reset(void) {
   open_binvs = 0;
   open_queries = 0;
   dead_mask = 0;
+  failed_mask = 0;
+  fail_reads_err = fail_reads_served = fail_reads_required = 0;
   if (lost_ways) memset(lost_ways, 0, sizeof(int) * (size_t)sf_sets);
   if (bcast_sets) memset(bcast_sets, 0, (size_t)sf_sets);
   if (inj_sets) memset(inj_sets, 0, (size_t)sf_sets);
@@ -762,6 +789,7 @@ WF_DPI void ref_port_req(long long cycle, int agent, int op, long long line, int
   q->exp_cpl = -1;
   q->phase = PH_ARRIVED;
   q->dead = (int)((dead_mask >> agent) & 1); /* sent before the agent failed, no COMP_ACK follows */
+  q->must_err = !q->misrouted && op != OP_PUTX && ((failed_mask >> agent) & 1);
   q->next = by_agent_txn[agent][txn];
   by_agent_txn[agent][txn] = q;
   if (q->ln) {
@@ -996,6 +1024,20 @@ WF_DPI void ref_port_rsp_in(long long cycle, int op, int src, int htag) {
   }
 }
 
+/* Error completion of a read from a failed agent: no lookup, the entry and the line's order stay
+   as they were. */
+static void fail_error_start(req_t *q, long cycle) {
+  q->phase = PH_STARTED;
+  q->start = cycle;
+  q->fail_err = 1;
+  unlink_waiting(q);
+  expect(q, ROW_ERR_FAILED, -1, 0, 0, CPL_ERR_DAT, GR_I);
+  fail_reads_err++;
+  if (q->must_err) fail_reads_required++;
+  note("c%ld error completion a%d txn %d %s line 0x%llx from a failed agent", cycle, q->agent, q->txn,
+       op_names[q->op], (unsigned long long)q->line);
+}
+
 static void check_complete(req_t *q, long cycle, int kind, int grant, int htag) {
   if (q->phase == PH_ARRIVED) start(q, cycle);
   int exp = q->exp_cpl;
@@ -1067,14 +1109,22 @@ WF_DPI void ref_port_dat_out(long long cycle, int dest, int txn, int htag, int b
       fail(cycle, 0, "DAT out to agent %d txn %d, which has no open request", dest, txn);
       return;
     }
-    if (error && !(q->misrouted)) fail(cycle, q->line, "DAT out with error for a request with good address and opcode");
+    if (error && !q->misrouted) {
+      if (fail_read(q) && q->phase == PH_ARRIVED)
+        fail_error_start(q, cycle);
+      else if (fail_read(q))
+        fail(cycle, q->line, "DAT out with error for a read from a failed agent that was already served");
+      else
+        fail(cycle, q->line, "DAT out with error for a request with good address and opcode from agent %d, "
+             "which has not stopped answering", dest);
+    }
     check_complete(q, cycle, RSPO_DAT, grant, htag);
     q->beats = 0;
     if (beat != 0) fail(cycle, q->line, "DAT out beat %d sent first", beat);
     q->dat_poison = poison;
     q->dat_grant = grant;
     q->dat_token = (uint64_t)token;
-    if (q->misrouted) {
+    if (q->misrouted || q->fail_err) {
       if (!error || !poison) fail(cycle, q->line, "error completion without error and poison (error %d poison %d)", error, poison);
     } else if (q->ln) {
       line_t *l = q->ln;
@@ -1101,7 +1151,7 @@ WF_DPI void ref_port_dat_out(long long cycle, int dest, int txn, int htag, int b
   }
   q->beats++;
   if (q->beats == 2) {
-    if (q->ln) q->ln->last_read_valid = 0;
+    if (q->ln && !q->fail_err) q->ln->last_read_valid = 0;
     if (grant == GR_I || error || q->dead) {
       release(q, cycle);
     } else {
@@ -1198,6 +1248,22 @@ WF_DPI void ref_agent_dead(long long cycle, int agent) {
     else if (snp_map[h].kind == 3 && (live(snp_map[h].qry->mask) & ~snp_map[h].qry->responded) == 0)
       query_finish(snp_map[h].qry, (long)cycle);
   }
+}
+
+/* The testbench has seen the agent in FAILED: its reads that reach the home from now on are
+   admitted after the failure and get the error completion. */
+WF_DPI void ref_agent_failed(int agent) { failed_mask |= bit(agent); }
+
+/* 0: error completions, 1: of those, reads that arrived after FAILED showed the agent, 2: served normally */
+WF_DPI int ref_fail_reads(int kind) {
+  return (int)(kind == 0 ? fail_reads_err : kind == 1 ? fail_reads_required : fail_reads_served);
+}
+
+WF_DPI void ref_print_fail_reads(void) {
+  if (dead_mask)
+    printf("reads from agents that stopped answering: %ld error completions (%ld arrived after FAILED showed the "
+           "agent), %ld served normally\n",
+           fail_reads_err, fail_reads_required, fail_reads_served);
 }
 
 WF_DPI void ref_sf_unknown(long long line) {

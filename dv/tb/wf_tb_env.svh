@@ -2024,6 +2024,7 @@ class wf_tb_env;
           agents[c.agent].hw_failed = 1;
           expected_failed[c.agent]  = 1'b1;
           if (agents[c.agent].failing) agents[c.agent].die();
+          ref_agent_failed(c.agent);
         end
         CMD_EXPECT_STATE: begin
           if (agents[c.agent].state_of(c.line) != agent_state_e'(c.value))
@@ -2678,6 +2679,7 @@ class wf_tb_env;
     foreach (notes[k]) $display("note: %s", notes[k]);
     if (cfg.verbose || rows.size() == 0) ref_print_rows();
     ref_print_queries();
+    ref_print_fail_reads();
     $display(
         "requests issued %0d, memory reads %0d (%0d errors), writes %0d (%0d errors), cycles %0d",
         total_issued(), mem.reads, mem.read_errors, mem.writes, mem.write_errors, now);
@@ -2907,6 +2909,7 @@ class wf_tb_env;
     if (fail_seen_at >= 0 && !agents[fail_agent].hw_failed && now - fail_seen_at >= 32) begin
       agents[fail_agent].hw_failed = 1;
       expected_failed[fail_agent]  = 1'b1;
+      ref_agent_failed(fail_agent);
     end
     if (!apb.idle() || now - fail_poll_last < 16) return;
     fail_poll_last = now;
@@ -2945,10 +2948,15 @@ class wf_tb_env;
       apb.read(reg_count(ClsRspDrop));
       apb.read(reg_count(ClsDatDrop));
       apb.read(reg_cap(ClsTimeout, 1));
+      apb.read(reg_count(ClsReq));
+      apb.read(reg_cap(ClsReq, 0));
+      apb.read(reg_cap(ClsReq, 1));
+      apb.read(RegEvtLost);
       return 0;
     end
     if (!apb.idle()) return 0;
     step_phase = 0;
+    check_fail_reads();
     failed = {apb.results[int'(RegFailedHi)], apb.results[int'(RegFailedLo)]};
     poisoned = 0;
     foreach (agents[a]) poisoned += agents[a].poisoned_loads;
@@ -2980,6 +2988,37 @@ class wf_tb_env;
                ));
     if (fabric.snp_after_fail == 0) tb_error(now, "no snoop left the home after the agent was seen failed");
     return 1;
+  endfunction
+
+  // Random traffic sends no misrouted request, so every REQ error is a read of the failed agent
+  // that got the error completion. An event lost before the counter leaves it short.
+  function void check_fail_reads();
+    int unsigned count;
+    int unsigned lost;
+    int unsigned errors;
+    logic [31:0] location;
+    logic [31:0] source;
+    count = apb.results[int'(reg_count(ClsReq))];
+    lost = apb.results[int'(RegEvtLost)];
+    errors = int'(ref_fail_reads(0));
+    location = apb.results[int'(reg_cap(ClsReq, 0))];
+    source = apb.results[int'(reg_cap(ClsReq, 1))];
+    notes.push_back($sformatf(
+                    "REQ errors %0d, error completions of failed-agent reads %0d, events lost %0d, REQ capture %h %h",
+                    count,
+                    errors,
+                    lost,
+                    location,
+                    source
+                    ));
+    if (count > errors || count + lost < errors)
+      tb_error(now, $sformatf(
+               "REQ error count %0d for %0d error completions (%0d events lost)", count, errors, lost));
+    if (errors != 0 && count != 0 && (!location[28] || location[26:24] == 3'(REQ_PUTX) ||
+                                      int'(source[5:0]) != fail_agent))
+      tb_error(now, $sformatf(
+               "REQ capture location %h source %h, expected a read from failed agent %0d", location,
+               source, fail_agent));
   endfunction
 
   // DEBUG-WINDOW WALK OVER THE SETS OF THE LINE POOL

@@ -121,6 +121,9 @@ package wf_tb_pkg;
     longint cycle,
     int agent
   );
+  import "DPI-C" function void ref_agent_failed(int agent);
+  import "DPI-C" function int ref_fail_reads(int kind);
+  import "DPI-C" function void ref_print_fail_reads();
   import "DPI-C" function void ref_sf_unknown(longint line);
   import "DPI-C" function void ref_damage_injected();
   import "DPI-C" function int ref_line_unknown(longint line);
