@@ -184,6 +184,7 @@ static long open_requests = 0, open_binvs = 0, open_queries = 0;
 static uint64_t dead_mask = 0;
 static uint64_t failed_mask = 0; /* agents the testbench has seen in FAILED */
 static long fail_reads_err = 0, fail_reads_served = 0, fail_reads_required = 0;
+static long silent_victims = 0; /* victims of failed holders, written poisoned without BINV */
 static int recovery_any = 0;    /* filter errors land where the testbench cannot tell */
 static int damage_injected = 0; /* an uncorrectable error may be found by a debug read */
 static int *lost_ways = NULL;   /* LOST ways per set */
@@ -636,6 +637,7 @@ WF_DPI void ref_reset(void) {
   dead_mask = 0;
   failed_mask = 0;
   fail_reads_err = fail_reads_served = fail_reads_required = 0;
+  silent_victims = 0;
   if (lost_ways) memset(lost_ways, 0, sizeof(int) * (size_t)sf_sets);
   if (bcast_sets) memset(bcast_sets, 0, (size_t)sf_sets);
   if (inj_sets) memset(inj_sets, 0, (size_t)sf_sets);
@@ -757,6 +759,18 @@ WF_DPI void ref_mem_write(long long cycle, long long line, long long token, int 
   if (poison) {
     if (!l->poison_allowed) fail(cycle, l->addr, "memory write with poison, no poisoned data or error reached the line");
     l->mem_poison = 1;
+    /* A victim whose holders have all failed gets no BINV, so its poisoned write is the only
+       sign that the entry left the filter. */
+    if (l->dir_valid && !l->dir_unknown && !l->dir_lost && !l->binv && !l->active) {
+      uint64_t holders = dir_expand(l) | (l->dir_state != DIR_S ? bit(l->dir_owner) : 0);
+      if (holders && !live(holders)) {
+        l->dir_valid = 0;
+        dir_clear_sharers(l);
+        silent_victims++;
+        note("c%lld victim 0x%llx of failed holders 0x%llx written without BINV", cycle, line,
+             (unsigned long long)holders);
+      }
+    }
     return;
   }
   int i = hist_index(l, (uint64_t)token);
@@ -1042,7 +1056,8 @@ static void check_complete(req_t *q, long cycle, int kind, int grant, int htag) 
   if (q->phase == PH_ARRIVED) start(q, cycle);
   int exp = q->exp_cpl;
   int ok = 0;
-  int fwd_dead = q->exp_fwd_op >= 0 && ((dead_mask >> q->exp_fwd_agent) & 1) && q->fwd_result != 1;
+  /* A forward target that answered before it stopped was not timed out, so memory data stays good. */
+  int fwd_dead = q->exp_fwd_op >= 0 && ((dead_mask >> q->exp_fwd_agent) & 1) && q->fwd_result == 0;
   if (fwd_dead) q->expect_poison = 1;
   switch (exp) {
     case CPL_DAT: ok = kind == RSPO_DAT && grant == q->exp_grant; break;
@@ -1262,8 +1277,8 @@ WF_DPI int ref_fail_reads(int kind) {
 WF_DPI void ref_print_fail_reads(void) {
   if (dead_mask)
     printf("reads from agents that stopped answering: %ld error completions (%ld arrived after FAILED showed the "
-           "agent), %ld served normally\n",
-           fail_reads_err, fail_reads_required, fail_reads_served);
+           "agent), %ld served normally; %ld victims of failed holders written without BINV\n",
+           fail_reads_err, fail_reads_required, fail_reads_served, silent_victims);
 }
 
 WF_DPI void ref_sf_unknown(long long line) {
