@@ -906,6 +906,8 @@ WF_DPI void ref_port_snp(long long cycle, int op, long long dest, int req_agent,
     snp_map[htag].req = NULL;
     open_binvs++;
     note("c%lld binv line 0x%llx mask 0x%llx htag 0x%x", cycle, line, dest, htag);
+    /* Sent only to agents that have stopped answering: nothing the model can wait for. */
+    binv_check_done(b, (long)cycle);
     return;
   }
   note("c%lld snp op %d dest 0x%llx req a%d txn %d htag 0x%x line 0x%llx", cycle, op, dest, req_agent, req_txn, htag, line);
