@@ -3013,12 +3013,19 @@ class wf_tb_env;
                     ));
     if (count > errors || count + lost < errors)
       tb_error(now, $sformatf(
-               "REQ error count %0d for %0d error completions (%0d events lost)", count, errors, lost));
+               "REQ error count %0d for %0d error completions (%0d events lost)",
+               count,
+               errors,
+               lost
+               ));
     if (errors != 0 && count != 0 && (!location[28] || location[26:24] == 3'(REQ_PUTX) ||
                                       int'(source[5:0]) != fail_agent))
       tb_error(now, $sformatf(
-               "REQ capture location %h source %h, expected a read from failed agent %0d", location,
-               source, fail_agent));
+               "REQ capture location %h source %h, expected a read from failed agent %0d",
+               location,
+               source,
+               fail_agent
+               ));
   endfunction
 
   // DEBUG-WINDOW WALK OVER THE SETS OF THE LINE POOL
