@@ -495,7 +495,10 @@ module wf_snoop_unit
       if (lane_ok[l]) begin
         rsp_clear[lane_trk[l]][lane_q[l].src] = 1'b1;
         fwded_d[lane_trk[l]] = fwded_d[lane_trk[l]] || (lane_q[l].op == RSP_FWDED);
-        nodata_d[lane_trk[l]] = nodata_d[lane_trk[l]] || (lane_q[l].op == RSP_NODATA);
+        // A BINV owner's ACK is reported as NODATA: it held the line clean.
+        nodata_d[lane_trk[l]] = nodata_d[lane_trk[l]] || (lane_q[l].op == RSP_NODATA) ||
+            ((kind_q[lane_trk[l]] == JOB_BINV) && owner_q[lane_trk[l]] &&
+             (fwd_agent_q[lane_trk[l]] == lane_q[l].src) && (lane_q[l].op == RSP_ACK));
         dirty_d[lane_trk[l]] = dirty_d[lane_trk[l]] || (lane_q[l].op == RSP_BINV_DATA);
       end
       if (lane_ack[l]) begin

@@ -183,6 +183,7 @@ module wf_trk_entry
   logic rcv_poison_want;
   logic owner_lost;
   logic snp_to_seen;
+  logic binv_owner_to;
 
   assign res_hit = res_valid_i && res_i.trk == trk_t'(Idx) &&
       (res_i.kind == OP_REQ || res_i.kind == OP_REBUILD);
@@ -213,8 +214,10 @@ module wf_trk_entry
   assign binv_data_wait = active_binv && dirty_q && snp_done_i;
   // The timeout pulse comes with the rise of snp_done_i, so it is taken in that same cycle too.
   assign snp_to_seen = snp_to_q || snp_timeout_i;
+  // A BINV owner that answered ACK held the line clean, so a timeout of a sharer poisons nothing.
+  assign binv_owner_to = snp_to_seen && !nodata_seen;
   assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen &&
-      (snp_to_seen || bpoison_q);
+      (binv_owner_to || bpoison_q);
   assign rcv_poison_want = phase_q == PH_RCV_POISON && rsv_q;
   // An agent that timed out on this QUERY may not be in the failed mask yet.
   assign owner_lost = !qry_owned_i && (failed_any_i || snp_to_seen);
@@ -261,7 +264,7 @@ module wf_trk_entry
   end
 
   assign rsp_cw_o = rsp_op_o == RSPO_COMP || rsp_op_o == RSPO_COMP_UPG;
-  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !snp_to_seen &&
+  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !binv_owner_to &&
       !bpoison_q;
   assign dout_error_o = phase_q == PH_ERROR;
   assign dout_poison_o = phase_q == PH_ERROR || poison_q;
