@@ -45,7 +45,7 @@ VERILATOR_ROOT := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 SIM_FAIL_PATTERN := ^%(Error|Fatal)
 
 define sim_build
-mkdir -p $(3)/c && rm -f $(3)/c/*.o && \
+mkdir -p $(3)/c && rm -f $(3)/c/*.o $(3)/simv && \
 grep -Ev '\.c[[:space:]]*$$' $(call bench_list,$(1)) > $(3)/bench_sv.f && \
 for source in $$(grep -E '\.c[[:space:]]*$$' $(call bench_list,$(1))); do \
   gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c $$source -o $(3)/c/$$(basename $$source .c).o || exit 1; \
