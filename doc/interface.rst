@@ -224,11 +224,11 @@ Credits and flow control
      - credits returned by the fabric, one per beat
      - fabric's choice, at most 255
 
-A credit is returned when the entry that it covers is freed. DAT-in credits are returned for
-every beat received, including a beat that is dropped because its htag is unknown or stale. The home never sends an SNP flit or a
-DAT-out beat without holding a credit, and the fabric never sends a REQ flit or DAT-in beat
-without one. To reach the throughput target the fabric should grant at least 12 DAT-out credits,
-which covers a 12-cycle round trip at 0.9 beats per cycle.
+A credit is returned when the entry that it covers is freed. DAT-in credits are returned for every
+beat received, including a beat that is dropped because its htag is unknown or stale. The home never
+sends an SNP flit or a DAT-out beat without holding a credit, and the fabric never sends a REQ flit
+or DAT-in beat without one. To reach the throughput target the fabric should grant at least 12
+DAT-out credits, which covers a 12-cycle round trip at 0.9 beats per cycle.
 
 Agent obligations
 -----------------
@@ -489,14 +489,14 @@ Errors, timeouts and recovery
      - DAT with poison and the protocol's grant
 
 Snoop timeout. Every snoop has one programmable bound (register ``SNP_TIMEOUT``, in cycles). An
-agent that has not answered when the bound expires is declared failed. It is set in the
-failed-agent mask, the event is logged, and it is left out of every later snoop mask. The mask is
-cleared only by a reset of the slice, because an agent that rejoined with an empty cache would let
-a later forward or recovery read stale memory for a line it held dirty. A requester waiting on a
-forward to a failed owner gets memory data marked poisoned. When a BINV to an owner times out, a
-QUERY times out with no QRY_M, QRY_O or QRY_E answer, or the data after WB_GO never comes within
-the bound, the home writes the line to memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a completion
-is bounded in the same way: an agent that does not acknowledge is declared failed and its
+agent that has not answered when the bound expires is declared failed. It is set in the failed-agent
+mask, the event is logged, and it is left out of every later snoop mask. The mask is cleared only by
+a reset of the slice, because an agent that rejoined with an empty cache would let a later forward
+or recovery read stale memory for a line it held dirty. A requester waiting on a forward to a failed
+owner gets memory data marked poisoned. When a BINV to an owner times out, a QUERY times out with no
+QRY_M, QRY_O or QRY_E answer, or the data after WB_GO never comes within the bound, the home writes
+the line to memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a
+completion is bounded in the same way: an agent that does not acknowledge is declared failed and its
 completion-wait entries are released. It stays listed as the owner of any line it was granted, so
 the failed-owner rules below cover that line.
 
@@ -568,10 +568,10 @@ then replayed with that result:
 
 In the large build a rebuilt entry lists up to two sharers by exact pointers and uses the coarse
 vector for three or more, because the answers arrive as a mask and only its lowest and highest
-agents are picked out. A recovered request then follows the protocol table with the rebuilt entry. A PUTX whose rebuilt
-entry names it as owner of an O line allocates like any other request, because the sharers stay
-listed. There are two QUERY contexts in the large build and one in the small build. A request that
-needs recovery while every context is busy waits, holding its line, until one frees.
+agents are picked out. A recovered request then follows the protocol table with the rebuilt entry. A
+PUTX whose rebuilt entry names it as owner of an O line allocates like any other request, because
+the sharers stay listed. There are two QUERY contexts in the large build and one in the small build.
+A request that needs recovery while every context is busy waits, holding its line, until one frees.
 
 Allocation takes an invalid way first, then a LOST way that no tracker, completion-wait entry or
 waiter holds (the way is reused without a snoop, and the count goes up by one, saturating), then the
@@ -590,9 +590,9 @@ recovers it or its holder's retirement wakes the request that posted it. A post 
 full is not kept. Every request waiting for a way in its set is woken whenever a line leaves the
 queue (taken by a recovery tracker or dropped) and whenever a recovery tracker retires, replays and
 posts again. A refused post is therefore always made again once the queue has room, without relying
-on the scrubber, and the set frees a way once the recoveries queued ahead of its own have run. The QUERY context of a recovery is freed as soon as every answer
-is in, and the tracker keeps the holder set and owner for its replay, so a request waiting for a
-way never holds a context.
+on the scrubber, and the set frees a way once the recoveries queued ahead of its own have run. The
+QUERY context of a recovery is freed as soon as every answer is in, and the tracker keeps the holder
+set and owner for its replay, so a request waiting for a way never holds a context.
 
 Registers
 ---------
