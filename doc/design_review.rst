@@ -37,21 +37,25 @@ Findings
      - data corruption
      - The CAM holds a line until no tracker, completion-wait entry or waiter holds it, and the
        hand-off to the oldest waiter is atomic and keeps set and way busy.
-     - ``make model`` (pipeline model, one op per line); ``top_victim_live_tracker``, ``top_hot_lines``
+     - ``make model`` (pipeline model, one op per line); ``top_binv_waiter_hold`` and
+       ``top_large_binv_waiter_hold`` (race counters ``waiter_holds_binv_line``,
+       ``req_behind_holding_waiter``)
    * - 3
      - An op sent back at commit gave up its tracker and released the requests queued behind it;
        one of them read stale memory and got M while the victim's owner still held M.
      - data corruption, deadlock
      - A sent-back op keeps its tracker and replays when the BINV tracker of its line retires;
        the requests behind it stay queued.
-     - ``make model`` (pipeline model, order); ``top_set_all_held``, ``top_victim_race``
+     - ``make model`` (pipeline model, order); ``top_victim_race_sweep``, ``top_set_conflict_long``,
+       ``top_large_set_conflict`` (race counter ``victim_park_with_waiter``)
    * - 4
      - A request passed the CAM, lost the pipeline entrance twice, issued after an older op
        committed its line as a victim, allocated it and got E while the old owner was still M.
      - data corruption
      - Every committed victim is matched against every op that passed the CAM and has not
        committed, including those waiting at the entrance.
-     - ``make model`` (pipeline model, victim race); ``top_victim_race``, ``top_large_victim_race``
+     - ``make model`` (pipeline model, victim race); ``top_victim_race_sweep`` and its large copy,
+       ``top_set_conflict`` (race counter ``victim_entrance``)
    * - 5
      - Large build, owner in O and its coarse group set; a UPG served as GETX sent INV and FWD_X
        to the owner, which dropped its dirty data before the forward arrived.
@@ -155,32 +159,35 @@ Findings
      - hang
      - A line being released no longer matches in the CAM, so the request is admitted as a new
        holder once a tracker is free.
-     - ``make model`` (pipeline model); random top-level tests with hot lines
+     - ``make model`` (pipeline model); ``top_hot_lines`` (race counter ``head_on_release``)
    * - 19
      - Pipeline model: a victim is committed in the same cycle that a request for the victim's
        line passes the CAM; the request runs beside the back-invalidation.
      - data corruption
      - The victim is also matched against the allocation of that same cycle.
-     - ``make model`` (pipeline model); ``top_victim_race`` and ``top_large_victim_race`` (not
-       shown to hit this exact cycle)
+     - ``make model`` (pipeline model); ``top_victim_race_sweep`` and its large copy,
+       ``top_set_conflict`` (race counter ``victim_cam_same_cycle``)
    * - 20
      - Pipeline model: an op finds no free way in the cycle the holders of its set retire, and then
        waits for a retirement that has already happened.
      - hang
      - Retirements seen while an op is in the pipeline wake it as soon as its result is back.
-     - ``make model`` (pipeline model); ``top_set_conflict``
+     - ``make model`` (pipeline model); ``top_set_conflict`` (race counter
+       ``set_all_held_on_retire``)
    * - 21
      - Pipeline model: an op caught by the victim race parks after the back-invalidation of its
        line has already retired.
      - hang
      - The parked op replays at once when its back-invalidation tracker is no longer busy.
-     - ``make model`` (pipeline model); ``top_set_conflict``
+     - ``make model`` (pipeline model); ``top_set_conflict_long`` and its large copy (race
+       counter ``victim_park_after_binv``)
    * - 22
      - Pipeline model: back-invalidation trackers, and writebacks that emptied their way, kept the
        way in the CAM; after hand-off to waiters the stale ways blocked every way of the set.
      - hang
      - The CAM records a holder's way only while its line is resident in it.
-     - ``make model`` (pipeline model); pipeline unit test of the result's way-valid flag
+     - ``make model`` (pipeline model); pipeline unit test of the result's way-valid flag;
+       ``top_set_conflict`` (race counter ``handoff_from_binv``)
    * - 23
      - Message model: a requester that received dirty forwarded data fails before COMP_ACK; memory
        is stale and unpoisoned, and a later read of the line gets stale data.

@@ -41,12 +41,21 @@ simulation and lint; synthesis takes the macros from their libraries.
 - MOESI protocol table with forwarding from the owner straight to the requester, completion-wait
   entries that free read trackers at completion, and the writeback races of the interface
   specification.
-- SECDED on every filter word: single-bit correction, tag rebuild from a per-set parity word,
-  UNKNOWN and LOST ways, recovery by QUERY and replay.
-- Snoop timeouts with a failed-agent mask, poison on AXI and on DAT, read-after-writeback and
-  write-after-write ordering, poisoned rewrite after a write error.
-- APB registers with first-error capture, counters, interrupt, scrubber, debug window and error
-  injection; C header in `sw/include/wf_home_node_regs.h`.
+- SECDED on every filter word: single-bit correction, tag rebuild from a per-set parity word that
+  covers the lost flag, UNKNOWN and LOST ways, and a saturating lost-line count that keeps a set in
+  broadcast mode while lines of it may have holders without a tag. LOST ways are reused by
+  allocation, so a set never stops allocating.
+- Recovery by QUERY broadcast and replay, for requests and for lines that the scrubber or a
+  blocked allocation posts to the recovery trackers. QUERY contexts are freed when the answers are
+  in, and the rebuilt holder sets wait in a register file.
+- Snoop timeouts with a failed-agent mask that only a reset clears; failed owners count as timed
+  out, their lines are written poisoned where the data may be lost, and reads from failed agents
+  get an error completion. COMP_ACK and DAT in are checked against their expected agent.
+- Poison on AXI and on DAT, read-after-writeback and write-after-write ordering, poisoned rewrite
+  after a write error.
+- APB registers with first-error capture, counters (recoveries and lost events included),
+  interrupt, scrubber, debug window and error injection into one word or two tag words of a row;
+  C header in `sw/include/wf_home_node_regs.h`.
 
 ## Documents
 
@@ -91,44 +100,54 @@ Verilator, and then `make mutants`.
 | --- | --- | --- | --- |
 | Unloaded latency, REQ to ARVALID on a filter miss | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
 | Unloaded latency, REQ to SNP on a filter hit | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
-| Random reads to distinct lines, large build, filter full, 80-cycle memory | at least 0.45 lines per cycle | 0.469 | `make perf` (`perf_large_throughput`) |
-| The same with one injected double-bit filter error per 1,000 requests or more | at least 90% of clean | 0.442, 94.4% of clean | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -118.9 ps | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +10 ps | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | 114,619, 18,588, 26, 51,859 um2 | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -334.5 ps | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +7 ps | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | 278,774, 37,507, 66, 174,126 um2 | `make synth` |
-| Tests | all pass | 80 passed, 3 known issues, in both simulators | `make test`, `make test SIM=verilator` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in 5.8 minutes with three jobs on the shared 8-core machine | `make mutants` |
-| Protocol models | no error | every run passes; see the model notes for sizes and cuts | `make model` (outside CI) |
+| Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
+| The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
+| The same with one injected double-bit filter error per 1,000 requests (tag and state words) | at least 90% of clean | 0.464 against 0.466, 99.6%; 24 errors in the window, one per 966 requests, 8 recoveries | `make perf` (`perf_large_err_rate`) |
+| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -134.9 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +14 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 118,342, 19,112, 27, 52,442 um2 | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.4 ps | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +16 ps | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | 290,570, 38,258, 67, 175,921 um2 | `make synth` |
+| Tests | all pass | TESTS_LINE | `make test`, `make test SIM=verilator` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANTS_LINE | `make mutants` |
+| Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
 
-The throughput test measures 8,000 cycles after the filter is full, with the fabric latencies of
-the architecture note. The slack of the netlist moves by up to about 200 ps between synthesis runs
-of the same RTL, because it is timed before any buffering. No layout has been run.
+The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
+is full and every allocation evicts after a short warm-up. The all-sets run fills the whole filter
+(32,768 lines, set by set) before it measures 20,000 cycles. The error-rate run fills the filter,
+then measures a clean window and a window with errors of 50,000 cycles each, with the scrubber at
+an interval of 16 cycles (one pass over the sets every 32,768 cycles) in both. All three use the
+fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of the
+netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
+before any buffering. No layout has been run.
 
 ## Known issues
 
-- `top_ue_state_scrub` fails: the scrubber logs an uncorrectable state-word error but starts no
-  recovery, so the UNKNOWN entry waits for the next request to its line. The reserved recovery
-  trackers are therefore never used.
-- `top_ue_tag_two` fails: the injection registers cannot damage two tag words of one set, because
-  every write of a set repairs it first, so the LOST broadcast path is reached only by the pipeline
-  unit test.
-- `top_inj_repeat_period` fails: it expects one injection per PERIOD cycles, while repeat mode
-  counts filter row writes and injects at most once every three cycles.
-- A failed agent that owned a line is not treated as timed out when its line is evicted or
-  recovered, so that line is not written poisoned (design review finding 13).
-- Poisoning memory when a requester fails before acknowledging a completion that carried ownership
-  is not built (finding 23).
-- Answers that a tracker still waits for are dropped once their agent is declared failed; the line
-  is then written poisoned instead of keeping the data (finding 24).
-- A LOST way whose line has no holders is never reclaimed, so a set whose ways are all LOST stalls
-  every miss without holders (finding 26).
-- Timing: both builds still miss 2.352 ns on the netlist, after two attempts on each failing path
-  (best figures: small -26.4 ps and large -375.6 ps in earlier runs, -118.9 ps and -334.5 ps now).
-  The latest paths run from the request FIFO heads into the wait queue and tracker allocation, and
-  from the filter's bank select into the C stage.
-- The write-after-write hold after a write error (design review finding 16) has no test yet.
+KNOWN_TESTS
+- A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
+  until that lost line is requested again with holders (a parity-word error for good, because its
+  count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate figure is
+  measured with tag-word and state-word errors, as the budget of the architecture note assumes;
+  with parity-word or paired errors at the same rate the RSP-in lanes would saturate after about
+  95,000 requests (design review row 36).
+- In the large build an entry rebuilt by QUERY keeps two sharers exact and goes coarse with three
+  or more, where a normal entry keeps four pointers. This is safe (a superset) and stated in the
+  interface specification.
+- The snoop unit, the filter pipeline and the tracker table are each past the guide of about 600
+  lines of logic for one file and are not split yet.
+- Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
+  buffering, after two attempts on each failing path (best figures: small -26.4 ps, large -273.5
+  ps). The synthesis estimate of the layout meets the clock in both builds. The worst netlist path
+  of both builds now starts at the register that gives the CAM's WB-class port to a recovery
+  lookup, whose select fans out to every CAM compare and into the wait queue, and the layout
+  estimate's latest large-build path runs through the filter's tag RAM row select into the D
+  stage.
+- No top-level test builds the full recovery queue of held lines (design review row 31), and the
+  DAT-in source check is covered only by its assertion (row 34). The epoch step of a tracker that
+  waits for COMP_ACK itself when its COMP_ACK times out is reached by no test.
+- A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
+  error completion, which needs none) is taken without a log entry, because the snoop unit does not
+  check that the index is waiting for it.
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
