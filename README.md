@@ -78,6 +78,9 @@ make lint test elab
 - `make test`: the unit and top-level tests of `dv/` in the simulator, with assertions on. It
   prints one line per test and `N passed, N failed`. `tools/README.rst` names the default
   simulator, and `SIM=verilator` runs the same list in Verilator.
+  A test that claims a race names its race counters with `+need_cover=`. The counters live in
+  `dv/tb/wf_tb_race_cover.sv`, are printed at the end of every test, and fail a test when a named
+  one is zero.
 - `make elab`: the synthesis elaboration check of both builds (no latch, loop, undriven or
   multiply driven net).
 - `make mutants`: the deliberate test bugs of `dv/mutants/table.tsv`. Each row's fault is applied
@@ -87,6 +90,8 @@ make lint test elab
   without a passing proof or a waiver, and on a row that is gone, does not build or was not
   judged. `python3 scripts/mutants.py draw --seed N` then removes the rows that are gone or do not
   build and draws replacements from the same units and kinds.
+- `make perf`: the latency, throughput and error-rate runs of `dv/perf.txt`, each failing below
+  its target, with the figures printed.
 - `make synth`: synthesis of both builds at the slow corner, reports in `build/synth/`.
 - `make model`: the rumur protocol models (outside CI; Debian package `rumur`, about 25 minutes on
   8 cores).
@@ -109,8 +114,8 @@ Verilator, and then `make mutants`.
 | Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.4 ps | `make synth` |
 | Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +16 ps | `make synth` |
 | Large build: cells, flip-flops, RAM macros, area | | 290,570, 38,258, 67, 175,921 um2 | `make synth` |
-| Tests | all pass | TESTS_LINE | `make test`, `make test SIM=verilator` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANTS_LINE | `make mutants` |
+| Tests | all pass | 139 passed, no known issues, in both simulators (132 in a clean-clone run of `.ci/run`, then 7 large-build copies of existing races run alone) | `make test`, `make test SIM=verilator` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in about 6 minutes with three jobs on the shared 8-core machine | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
@@ -124,7 +129,6 @@ before any buffering. No layout has been run.
 
 ## Known issues
 
-KNOWN_TESTS
 - A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
   until that lost line is requested again with holders (a parity-word error for good, because its
   count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate figure is
