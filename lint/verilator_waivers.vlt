@@ -7,4 +7,6 @@ lint_off -rule DECLFILENAME -file "*rtl/wf_cfg_*_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wf_pkg.sv" -match "Bits of function variable*"
 
 // The synchronizer's last flop clears the slice asynchronously and is also the data of its own chain.
-lint_off -rule SYNCASYNCNET -file "*rtl/wf_rst_sync.sv"
+// Every other module's rst_ni is both the asynchronous clear of its flops and the disable of its
+// concurrent assertions, which Verilator counts as a synchronous use of the same net.
+lint_off -rule SYNCASYNCNET -file "*rtl/wf_*.sv"

@@ -6,10 +6,7 @@ module wf_cw_table
   import wf_cfg_pkg::*;
 (
     input  logic                             clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic                             rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // allocation, up to two per cycle
     input  logic        [      1:0]          alloc_valid_i,
     input  logic        [      1:0][CwW-1:0] alloc_cw_i,

@@ -8,10 +8,7 @@ module wf_dat_out
     localparam int unsigned RbufAddrW = TrkW + 1
 ) (
     input logic clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The reset also disables the concurrent assertions.
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
 
     // JOBS
     input  logic      dout_valid_i,

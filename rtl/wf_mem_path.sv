@@ -6,10 +6,7 @@ module wf_mem_path
   import wf_pkg::*;
 (
     input logic                                   clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The reset also disables the concurrent assertions.
     input logic                                   rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input slice_id_t                              slice_id_i,
     input logic                                   init_done_i,
     input logic      [NumHomeIdx-1:0][EpochW-1:0] epochs_i,

@@ -7,10 +7,7 @@ module wf_mem_read
     localparam int unsigned RbufAddrW = TrkW + 1
 ) (
     input logic      clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // The reset also disables the concurrent assertions.
     input logic      rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input slice_id_t slice_id_i,
 
     // READ REQUESTS

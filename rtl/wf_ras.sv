@@ -6,9 +6,7 @@ module wf_ras
   import wf_pkg::*;
 (
   input logic clk_i,
-  // verilator lint_off SYNCASYNCNET
   input logic rst_ni,      // also disables the assertions
-  // verilator lint_on SYNCASYNCNET
   input logic init_done_i,
 
   // APB4 SLAVE

@@ -9,10 +9,7 @@ module wf_req_fifo
     localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
     input  logic      clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic      rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic      push_i,
     input  req_flit_t push_data_i,
     input  logic      pop_i,

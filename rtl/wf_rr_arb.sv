@@ -6,10 +6,7 @@ module wf_rr_arb #(
     localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic            clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic            rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  logic [   N-1:0] req_i,
     input  logic            advance_i,  // grant used this cycle
     output logic            valid_o,

@@ -6,10 +6,7 @@ module wf_sf_pipeline
   import wf_pkg::*;
 (
     input  logic            clk_i,
-    // Assertions sample rst_ni as their disable, which Verilator counts as a synchronous use.
-    /* verilator lint_off SYNCASYNCNET */
     input  logic            rst_ni,
-    /* verilator lint_on SYNCASYNCNET */
     output logic            init_done_o,
     input  logic            new_op_valid_i,
     input  sf_op_t          new_op_i,

@@ -6,10 +6,7 @@ module wf_tracker_table
   import wf_cfg_pkg::*;
 (
     input  logic                                       clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic                                       rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  slice_id_t                                  slice_id_i,
     input  logic                                       init_done_i,
     // pools

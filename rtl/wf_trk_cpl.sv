@@ -6,10 +6,7 @@ module wf_trk_cpl
   import wf_cfg_pkg::*;
 (
     input  logic                                       clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic                                       rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  trk_mask_t                                  rsp_req_i,
     input  trk_mask_t                                  rsp_cw_i,
     input  rsp_out_op_e   [    NumTrk-1:0]             rsp_op_i,

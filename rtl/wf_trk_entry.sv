@@ -8,10 +8,7 @@ module wf_trk_entry
     parameter int unsigned Idx = 0
 ) (
     input  logic        clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic        rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // allocation
     input  logic        alloc_hit_i,
     input  alloc_kind_e alloc_kind_i,

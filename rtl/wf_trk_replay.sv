@@ -6,10 +6,7 @@ module wf_trk_replay
   import wf_cfg_pkg::*;
 (
     input  logic                     clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input  logic                     rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input  trk_mask_t                rpl_req_i,
     input  trk_mask_t                rebuild_req_i,
     input  trk_mask_t                qry_req_i,

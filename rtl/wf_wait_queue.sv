@@ -8,10 +8,7 @@ module wf_wait_queue
     localparam int unsigned CntW = $clog2(WaitDepth + 1)
 ) (
     input logic clk_i,
-    // The assertion macros sample rst_ni in disable iff, the logic resets asynchronously.
-    // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
-    // verilator lint_on SYNCASYNCNET
     input logic push_i,
     input req_flit_t push_req_i,
     input logic remove_i,
