@@ -2,7 +2,29 @@
 `ifndef WF_ASSERT_SVH
 `define WF_ASSERT_SVH
 
-`ifndef SYNTHESIS
+`ifdef FORMAL
+// The proofs take immediate assertions only, so a property here must be one expression of the
+// current cycle. Names of earlier cycles are registers of the module or of its proof harness.
+`define WF_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
+  always_ff @(posedge clk) if (rst_n) name: assert (prop);
+
+`define WF_ASSERT_NEVER(name, expr, clk = clk_i, rst_n = rst_ni) \
+  always_ff @(posedge clk) if (rst_n) name: assert (!(expr));
+
+`define WF_ASSERT_IMPLIES(name, cause, effect, clk = clk_i, rst_n = rst_ni) \
+  always_ff @(posedge clk) if (rst_n && (cause)) name: assert (effect);
+
+`define WF_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+
+`define WF_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
+  always_ff @(posedge clk) if (rst_n) name: cover (prop);
+`elsif SYNTHESIS
+`define WF_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
+`define WF_ASSERT_NEVER(name, expr, clk = clk_i, rst_n = rst_ni)
+`define WF_ASSERT_IMPLIES(name, cause, effect, clk = clk_i, rst_n = rst_ni)
+`define WF_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
+`define WF_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`else
 `define WF_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni) \
   name: assert property (@(posedge clk) disable iff (!(rst_n)) (prop)) \
     else $error("%m: assertion %s failed", `"name`");
@@ -11,17 +33,16 @@
   name: assert property (@(posedge clk) disable iff (!(rst_n)) !(expr)) \
     else $error("%m: assertion %s failed", `"name`");
 
+`define WF_ASSERT_IMPLIES(name, cause, effect, clk = clk_i, rst_n = rst_ni) \
+  name: assert property (@(posedge clk) disable iff (!(rst_n)) (cause) |-> (effect)) \
+    else $error("%m: assertion %s failed", `"name`");
+
 `define WF_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni) \
   name: assert property (@(posedge clk) disable iff (!(rst_n)) !$isunknown(sig)) \
     else $error("%m: %s is unknown", `"sig`");
 
 `define WF_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name: cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
-`else
-`define WF_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
-`define WF_ASSERT_NEVER(name, expr, clk = clk_i, rst_n = rst_ni)
-`define WF_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
-`define WF_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 `endif
 
 `endif
