@@ -38,6 +38,15 @@ bench_rtl = $(if $(filter dv,$(1)),-f $(call rtl_list,$(2)),rtl/wf_cfg_$(2)_pkg.
 model_dir = $(SIM_DIR)/$(subst /,_,$(1))_$(2)
 test_model = $(call model_dir,$($(1).bench),$($(1).build))
 
+# COVERAGE
+# A coverage run builds its own models in their own folder, and each test writes one data file.
+COVERAGE ?=
+ifneq ($(COVERAGE),)
+SIM_DIR := $(BUILD_DIR)/coverage
+COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+coverage_args = +verilator+coverage+file+$(SIM_DIR)/data/$(1).dat
+endif
+
 # SIMULATOR
 # Verilator compiles every source as C++, so the C model is compiled apart.
 ifeq ($(SIM),verilator)
@@ -51,7 +60,7 @@ for source in $$(grep -E '\.c[[:space:]]*$$' $(call bench_list,$(1))); do \
   gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c $$source -o $(3)/c/$$(basename $$source .c).o || exit 1; \
 done && \
 verilator --binary --timing --assert -O2 -j 8 --x-assign unique --x-initial unique -Wno-fatal \
-  -CFLAGS -O2 --top-module $(call bench_top,$(1)) -Mdir $(3) -o simv $(RTL_INCLUDES) \
+  $(COVERAGE_FLAGS) -CFLAGS -O2 --top-module $(call bench_top,$(1)) -Mdir $(3) -o simv $(RTL_INCLUDES) \
   $(call bench_rtl,$(1),$(2)) -f $(3)/bench_sv.f $$(find $(CURDIR)/$(3)/c -name '*.o')
 endef
 
@@ -134,10 +143,10 @@ $(foreach model,$(sort $(MODELS)),\
 
 .SECONDEXPANSION:
 $(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
-	@mkdir -p $(@D) $(SIM_DIR)/logs
+	@mkdir -p $(@D) $(SIM_DIR)/logs $(if $(COVERAGE),$(SIM_DIR)/data)
 	@log=$(SIM_DIR)/logs/$*.log; \
 	if [ -f $< ]; then \
-	  timeout $(TEST_TIMEOUT) $(call sim_run,$($*.bench),$($*.build),$(call test_model,$*),$($*.seed),$($*.args)) \
+	  timeout $(TEST_TIMEOUT) $(call sim_run,$($*.bench),$($*.build),$(call test_model,$*),$($*.seed),$($*.args) $(call coverage_args,$*)) \
 	    > $$log 2>&1; \
 	  status=$$?; \
 	else \
@@ -158,6 +167,21 @@ perf:
 	@$(MAKE) --no-print-directory test TEST_LISTS=dv/perf.txt KNOWN_ISSUES=/dev/null; \
 	status=$$?; \
 	grep -h -E 'latency|throughput' $(SIM_DIR)/logs/perf_*.log | grep -v -E '^(PASS|FAIL)'; \
+	exit $$status
+
+# COVERAGE
+# The test list runs once in Verilator with line, branch and user coverage, and the merged
+# figures fail below their targets, on an unreached cover point of the test plan or on a test
+# that left no data. It replaces the plain Verilator run in CI.
+COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
+.PHONY: coverage
+coverage:
+	@rm -rf $(BUILD_DIR)/coverage/data
+	@mkdir -p $(BUILD_DIR)/coverage/data
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; \
+	status=$$?; \
+	python3 scripts/coverage.py --run $(BUILD_DIR)/coverage --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --plan doc/test_plan.rst $(if $(COVERAGE_WORST),--worst $(COVERAGE_WORST)) || status=1; \
 	exit $$status
 
 # MUTANTS
