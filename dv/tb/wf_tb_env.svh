@@ -3453,5 +3453,6 @@ class wf_tb_env;
     return 1;
   endfunction
   `include "wf_tb_race_tests.svh"
+  `include "wf_tb_cov_seq.svh"
 
 endclass

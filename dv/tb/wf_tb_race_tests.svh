@@ -219,7 +219,7 @@
         expected_errors = (1 << ClsSfUe) | (1 << ClsTimeout);
         cmd(CMD_DBG_CHECK);
       end
-      default: return 0;
+      default: return build_cov(test);
     endcase
     return 1;
   endfunction
