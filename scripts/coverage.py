@@ -12,7 +12,8 @@ BRANCH_TARGET = 90.0
 RESULT = re.compile(r"^(PASS|FAIL|KNOWN) (\S+) ")
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 RACE = re.compile(r"^race cover (\w+) (\d+)$")
-PLAN_NAME = re.compile(r"``([a-z][a-z0-9_.]*)``")
+PLAN_NAME = re.compile(r"``([A-Za-z][A-Za-z0-9_.]*)``")
+INDEX = re.compile(r"\[\d+\]$")
 ARM_KINDS = {"if", "else", "elsif", "case"}
 COVER_FILES = ("rtl/*.sv", "dv/tb/wf_tb_cover*.sv")
 
@@ -260,8 +261,12 @@ def main():
         print(f"cover {name} {points[name]}")
         if points[name] == 0:
             problems.append(f"cover point {name} was not reached")
-        if name not in planned:
+        if INDEX.sub("", name) not in planned:
             problems.append(f"cover point {name} is not named in {args.plan}")
+    known = {INDEX.sub("", name) for name in points}
+    for name in sorted(planned - known):
+        if name.startswith(("cg_", "race.")):
+            problems.append(f"{args.plan} names cover point {name}, which does not exist")
     print(f"{len(points)} cover points, {sum(1 for count in points.values() if count)} reached")
 
     for problem in problems:
