@@ -40,10 +40,14 @@ test_model = $(call model_dir,$($(1).bench),$($(1).build))
 
 # COVERAGE
 # A coverage run builds its own models in their own folder, and each test writes one data file.
+# Its run-once code (constructors and the registration of every coverage point) is compiled
+# without optimization, because at -O2 it takes most of the build time.
+VERILATOR_OPT := -CFLAGS -O2
 COVERAGE ?=
 ifneq ($(COVERAGE),)
 SIM_DIR := $(BUILD_DIR)/coverage
-COVERAGE_FLAGS := --coverage-line --coverage-user dv/coverage.vlt
+VERILATOR_OPT := --coverage-line --coverage-user dv/coverage.vlt \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
 coverage_args = +verilator+coverage+file+$(SIM_DIR)/data/$(1).dat
 endif
 
@@ -60,7 +64,7 @@ for source in $$(grep -E '\.c[[:space:]]*$$' $(call bench_list,$(1))); do \
   gcc -O2 -I$(VERILATOR_ROOT)/include/vltstd -c $$source -o $(3)/c/$$(basename $$source .c).o || exit 1; \
 done && \
 verilator --binary --timing --assert -O2 -j 8 --x-assign unique --x-initial unique -Wno-fatal \
-  $(COVERAGE_FLAGS) -CFLAGS -O2 --top-module $(call bench_top,$(1)) -Mdir $(3) -o simv $(RTL_INCLUDES) \
+  $(VERILATOR_OPT) --top-module $(call bench_top,$(1)) -Mdir $(3) -o simv $(RTL_INCLUDES) \
   $(call bench_rtl,$(1),$(2)) -f $(3)/bench_sv.f $$(find $(CURDIR)/$(3)/c -name '*.o')
 endef
 
