@@ -58,7 +58,7 @@ class wf_tb_agent;
   int unsigned        snp_delay;  // extra cycles before each snoop answer
   bit           [7:0] snp_delay_ops;  // snoop opcodes that snp_delay applies to
   bit           [7:0] mute_snp;  // snoop opcodes answered late or never
-  bit                 mute_wb;  // no data after WB_GO
+  bit                 mute_wb;  // no data after WB_GO or BINV_DATA
   bit                 mute_ack;  // no COMP_ACK
   int unsigned        late_delay;  // a withheld answer is sent this late, 0 for never
   bit                 dead;
@@ -457,6 +457,12 @@ class wf_tb_agent;
       SNP_BINV: begin
         if (st inside {ST_M, ST_O}) begin
           send_rsp(RSP_BINV_DATA, s.htag, sdelay(s.op));
+          // A muted writeback also withholds the data of BINV_DATA, which fails the agent.
+          if (mute_wb) begin
+            if (late_delay != 0) send_line(s.htag, line, 1'b1, late_delay);
+            die();
+            return;
+          end
           send_line(s.htag, line, 1'b1, sdelay(s.op));
         end else begin
           send_rsp(RSP_ACK, s.htag, sdelay(s.op));
