@@ -30,8 +30,15 @@ rtl/wf_sf_encode.sv
 rtl/wf_sf_pipeline.sv
 rtl/wf_sharer_codec.sv
 rtl/wf_snoop_unit.sv
+rtl/wf_trk_pools.sv
+rtl/wf_trk_timeout.sv
+rtl/wf_trk_epochs.sv
+rtl/wf_trk_release.sv
+rtl/wf_trk_read.sv
+rtl/wf_trk_wb_rsv.sv
 rtl/wf_tracker_table.sv
 rtl/wf_trk_cpl.sv
+rtl/wf_trk_progress.sv
 rtl/wf_trk_entry.sv
 rtl/wf_trk_replay.sv
 rtl/wf_wait_queue.sv

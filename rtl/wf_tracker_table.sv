@@ -98,35 +98,6 @@ module wf_tracker_table
   localparam int unsigned NumHash = 1 << HashW;
 
   // MASK HELPERS
-  function automatic trk_mask_t trk_prefix(trk_mask_t value);
-    trk_mask_t acc;
-    acc = value;
-    for (int unsigned shift = 1; shift < NumTrk; shift = shift << 1) begin
-      acc = acc | (acc << shift);
-    end
-    return acc;
-  endfunction
-
-  function automatic trk_mask_t trk_suffix(trk_mask_t value);
-    trk_mask_t acc;
-    acc = value;
-    for (int unsigned shift = 1; shift < NumTrk; shift = shift << 1) begin
-      acc = acc | (acc >> shift);
-    end
-    return acc;
-  endfunction
-
-  function automatic trk_t trk_encode(trk_mask_t onehot);
-    trk_t idx;
-    idx = '0;
-    for (int unsigned i = 0; i < NumTrk; i++) begin
-      if (onehot[i]) begin
-        idx = idx | trk_t'(i);
-      end
-    end
-    return idx;
-  endfunction
-
   function automatic trk_mask_t trk_decode(logic valid, trk_t idx);
     trk_mask_t onehot;
     onehot = '0;
@@ -134,12 +105,7 @@ module wf_tracker_table
     return onehot;
   endfunction
 
-  function automatic home_idx_t cw_home(logic [CwW-1:0] cw);
-    return home_idx_t'(NumTrk) + home_idx_t'(cw);
-  endfunction
-
   localparam trk_mask_t GenMask = trk_mask_t'((64'd1 << NumGenTrk) - 64'd1);
-  localparam trk_mask_t BinvMask = trk_mask_t'(((64'd1 << NumBinvTrk) - 64'd1) << BinvTrkBase);
   localparam trk_mask_t RcvMask = trk_mask_t'(((64'd1 << NumRcvTrk) - 64'd1) << RcvTrkBase);
 
   // ENTRY SIGNALS
@@ -177,7 +143,6 @@ module wf_tracker_table
   local_addr_t [NumTrk-1:0] addr;
   set_t [NumTrk-1:0] set;
 
-  trk_mask_t gen_lowest;
   trk_mask_t alloc_slot;
   trk_mask_t alloc_hit;
   trk_mask_t issue_hit;
@@ -366,59 +331,29 @@ module wf_tracker_table
       .addr_o         (cw_addr)
   );
 
-  // POOLS
-  // The BINV spill candidate is the highest free general tracker, while ingress takes the
-  // lowest, and it is withheld from ingress only when the reserved pool is empty.
+  // POOLS AND ALLOCATED TRACKER
   trk_mask_t res_binv_dec;
-  trk_mask_t avail;
-  trk_mask_t rsv_pool;
-  trk_mask_t gen_avail;
-  trk_mask_t spill;
-  logic rsv_any;
 
-  assign res_binv_dec = trk_decode(res_valid_i && res_i.binv_valid, res_i.binv_trk);
-  assign avail = free & ~res_binv_dec;
-  assign rsv_pool = avail & BinvMask;
-  assign rsv_any = |rsv_pool;
-  assign gen_avail = avail & GenMask;
-  assign spill = gen_avail & ~(trk_suffix(gen_avail) >> 1);
-  assign binv_avail_o = rsv_any || (|gen_avail);
-  assign binv_trk_o = rsv_any ? trk_encode(
-      rsv_pool & ~(trk_prefix(rsv_pool) << 1)
-  ) : trk_encode(
-      spill
+  wf_trk_pools u_pools (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .free_i       (free),
+      .binv_need_i  (binv_need),
+      .res_valid_i  (res_valid_i),
+      .res_i        (res_i),
+      .binv_alloc_o (res_binv_dec),
+      .gen_free_o   (gen_free_o),
+      .hoff_free_o  (hoff_free_o),
+      .rcv_free_o   (rcv_free_o),
+      .binv_avail_o (binv_avail_o),
+      .binv_trk_o   (binv_trk_o),
+      .alloc_trk_i  (alloc_trk_i),
+      .alloc_reuse_i(alloc_reuse_i),
+      .rel_trk_i    (trk_t'(rel_idx_o)),
+      .alloc_slot_o (alloc_slot)
   );
-  assign gen_free_o = (|binv_need) ? '0 : gen_avail & ~(rsv_any ? '0 : spill);
 
-  // ALLOCATED TRACKER
-  // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
-  // tracker itself on reuse, and a recovery takes the lowest free recovery tracker. The same
-  // pick is made here as a one-hot mask, so the allocation reaches the entries without an
-  // encode and decode of alloc_trk_i. A recovery is told apart by its tracker index, because
-  // alloc_kind_i settles late on an admission.
-  trk_mask_t rcv_avail;
-  trk_mask_t rcv_lowest;
-  logic rcv_alloc;
-
-  assign gen_lowest = gen_free_o & ~(trk_prefix(gen_free_o) << 1);
-  assign rcv_avail  = free & RcvMask;
-  assign rcv_lowest = rcv_avail & ~(trk_prefix(rcv_avail) << 1);
-  assign rcv_free_o = rcv_avail[RcvTrkBase+:NumRcvTrk];
-  assign rcv_alloc  = RcvMask[alloc_trk_i];
-
-  always_comb begin
-    if (rcv_alloc) begin
-      alloc_slot = rcv_lowest;
-    end else if (alloc_reuse_i) begin
-      alloc_slot = trk_decode(1'b1, trk_t'(rel_idx_o));
-    end else if (|gen_free_o) begin
-      alloc_slot = gen_lowest;
-    end else begin
-      alloc_slot = trk_mask_t'(1) << HoffTrkBase;
-    end
-  end
-  assign hoff_free_o = free[HoffTrkBase];
-  assign parked_o = parked;
+  assign parked_o   = parked;
 
   // The hold comes from entry registers only. In the cycle a BINV with an owner arrives on
   // res_i its tracker is still idle, and the snoop unit never sends such a BINV directly.
@@ -490,55 +425,50 @@ module wf_tracker_table
     end
   end
 
-  // TIMEOUT TICK
-  logic [15:0] tick_cnt_q;
-  logic [15:0] tick_period;
+  // TIMEOUT SERVICE
+  // One expired wait per cycle is logged, and a writeback that never came is poisoned.
+  logic [NumHomeIdx-1:0] svc_req;
 
-  assign timeout_en = timeout_cycles_i != '0;
-  assign tick_period = (timeout_cycles_i[15:2] == '0) ? 16'd1 : {2'b0, timeout_cycles_i[15:2]};
-  assign tick = timeout_en && tick_cnt_q + 16'd1 >= tick_period;
+  assign svc_req = {cw_svc_req, trk_svc_req};
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tick_cnt_q <= '0;
-    end else if (!timeout_en || tick) begin
-      tick_cnt_q <= '0;
-    end else begin
-      tick_cnt_q <= tick_cnt_q + 16'd1;
-    end
-  end
+  wf_trk_timeout u_timeout (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slice_id_i       (slice_id_i),
+      .timeout_cycles_i (timeout_cycles_i),
+      .tick_o           (tick),
+      .timeout_en_o     (timeout_en),
+      .svc_req_i        (svc_req),
+      .svc_poison_i     (svc_poison),
+      .svc_err_i        (svc_err),
+      .addr_i           (addr),
+      .agent_i          (agent),
+      .set_i            (set),
+      .cw_addr_i        (cw_addr),
+      .cw_agent_i       (cw_agent),
+      .svc_load_o       (svc_load),
+      .wb_poison_valid_o(wb_poison_valid_o),
+      .wb_poison_trk_o  (wb_poison_trk_o),
+      .err_valid_o      (err_valid_o),
+      .err_o            (err_o)
+  );
 
   // EPOCHS
-  // A COMP_ACK wait that times out also moves its epoch on, because the entry may stay free
-  // and the failed agent's late COMP_ACK must then be dropped.
-  logic [NumHomeIdx-1:0][EpochW-1:0] epoch_q;
-  logic [NumHomeIdx-1:0] ack_expire;
+  logic [NumHomeIdx-1:0][EpochW-1:0] epochs;
 
-  assign ack_expire = svc_load & {{NumCw{1'b1}}, ack_wait};
+  wf_trk_epochs u_epochs (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_hit_i   (alloc_hit),
+      .binv_alloc_i  (res_binv_dec),
+      .cw_alloc_i    (cw_alloc),
+      .cw_alloc_idx_i(cw_alloc_idx),
+      .ack_wait_i    (ack_wait),
+      .svc_load_i    (svc_load),
+      .epochs_o      (epochs)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      epoch_q <= '0;
-    end else begin
-      for (int unsigned i = 0; i < NumHomeIdx; i++) begin
-        if (ack_expire[i]) begin
-          epoch_q[i] <= epoch_q[i] + 1'b1;
-        end
-      end
-      for (int unsigned t = 0; t < NumTrk; t++) begin
-        if (alloc_hit[t] || res_binv_dec[t]) begin
-          epoch_q[t] <= epoch_q[t] + 1'b1;
-        end
-      end
-      for (int unsigned k = 0; k < 2; k++) begin
-        if (cw_alloc[k]) begin
-          epoch_q[cw_home(cw_alloc_idx[k])] <= epoch_q[cw_home(cw_alloc_idx[k])] + 1'b1;
-        end
-      end
-    end
-  end
-
-  assign epochs_o = epoch_q;
+  assign epochs_o = epochs;
 
   // EXPECTED AGENTS
   // Both sources are request registers written at allocation, so the consumers compare against
@@ -546,120 +476,37 @@ module wf_tracker_table
   assign agents_o = {cw_agent, agent};
 
   // RELEASE WITH HAND-OFF
-  // The chosen index is registered, so rel_valid_o reaches the ingress hand-off from a flop.
   logic [NumHomeIdx-1:0] rel_req;
-  logic rel_arb_valid;
-  logic [NumHomeIdx-1:0] rel_gnt;
-  home_idx_t rel_arb_idx;
-  logic rel_valid_q;
-  home_idx_t rel_idx_q;
 
   assign rel_req = {cw_rel_req, trk_rel_req};
-  assign rel_load = rel_gnt;
   assign rel_fast_o = {cw_rel_fast, trk_rel_fast};
 
-  wf_rr_arb #(
-      .N(NumHomeIdx)
-  ) u_rel_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rel_req),
-      .advance_i(1'b1),
-      .valid_o  (rel_arb_valid),
-      .gnt_o    (rel_gnt),
-      .idx_o    (rel_arb_idx)
+  wf_trk_release u_release (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rel_req_i    (rel_req),
+      .rel_fast_i   (rel_fast_o),
+      .rel_load_o   (rel_load),
+      .rel_present_o(rel_present),
+      .rel_valid_o  (rel_valid_o),
+      .rel_idx_o    (rel_idx_o)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rel_valid_q <= 1'b0;
-      rel_idx_q   <= '0;
-    end else begin
-      rel_valid_q <= rel_arb_valid;
-      rel_idx_q   <= rel_arb_idx;
-    end
-  end
-
-  always_comb begin
-    rel_present = '0;
-    rel_present[rel_idx_q] = rel_valid_q;
-  end
-
-  assign rel_valid_o = rel_valid_q;
-  assign rel_idx_o   = rel_idx_q;
 
   // MEMORY READS
-  // A request not accepted stays on ar_* until it is, and the direct read from res_i goes
-  // out only when no retry is waiting.
-  logic direct_want;
-  logic any_pend;
-  logic rd_arb_valid;
-  trk_mask_t rd_gnt;
-  trk_t rd_idx;
-  local_addr_t rd_addr;
-  logic ar_hold_q;
-  trk_t ar_hold_trk_q;
-  local_addr_t ar_hold_addr_q;
-  logic ar_fire;
-
-  assign direct_want = res_valid_i && res_i.outcome == RES_DONE && res_i.mem_read &&
-      (res_i.kind == OP_REQ || res_i.kind == OP_REBUILD);
-  assign any_pend = |rd_req;
-
-  wf_rr_arb #(
-      .N(NumTrk)
-  ) u_rd_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rd_req),
-      .advance_i(ar_fire && !ar_hold_q),
-      .valid_o  (rd_arb_valid),
-      .gnt_o    (rd_gnt),
-      .idx_o    (rd_idx)
+  wf_trk_read u_read (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_req_i     (rd_req),
+      .addr_i       (addr),
+      .res_valid_i  (res_valid_i),
+      .res_i        (res_i),
+      .ar_valid_o   (ar_valid_o),
+      .ar_trk_o     (ar_trk_o),
+      .ar_addr_o    (ar_addr_o),
+      .ar_ready_i   (ar_ready_i),
+      .ar_fire_o    (ar_fire_vec),
+      .direct_fire_o(direct_fire)
   );
-
-  // The retry address is read through the one-hot grant, and a held request keeps its own
-  // copy, so no encoded index drives the wide address mux.
-  always_comb begin
-    rd_addr = '0;
-    for (int unsigned t = 0; t < NumTrk; t++) begin
-      rd_addr = rd_addr | (addr[t] & {LocalW{rd_gnt[t]}});
-    end
-  end
-
-  always_comb begin
-    if (ar_hold_q) begin
-      ar_trk_o  = ar_hold_trk_q;
-      ar_addr_o = ar_hold_addr_q;
-    end else if (rd_arb_valid) begin
-      ar_trk_o  = rd_idx;
-      ar_addr_o = rd_addr;
-    end else begin
-      ar_trk_o  = res_i.trk;
-      ar_addr_o = res_i.addr;
-    end
-  end
-
-  assign ar_valid_o = ar_hold_q || any_pend || direct_want;
-  assign ar_fire = ar_valid_o && ar_ready_i;
-  assign direct_fire = direct_want && !ar_hold_q && !any_pend && ar_ready_i;
-  assign ar_fire_vec = trk_decode(ar_fire, ar_trk_o);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_hold_q     <= 1'b0;
-      ar_hold_trk_q <= '0;
-    end else begin
-      ar_hold_q     <= ar_valid_o && !ar_ready_i;
-      ar_hold_trk_q <= ar_trk_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!ar_hold_q) begin
-      ar_hold_addr_q <= ar_addr_o;
-    end
-  end
 
   // COMPLETION MESSAGES
   wf_trk_cpl u_cpl (
@@ -675,7 +522,7 @@ module wf_tracker_table
       .agent_i        (agent),
       .txn_i          (txn),
       .addr_i         (addr),
-      .epoch_i        (epoch_q),
+      .epoch_i        (epochs),
       .cw_free_i      (cw_free),
       .rsp_load_o     (rsp_load),
       .rsp_take_cw_o  (rsp_take_cw),
@@ -699,174 +546,23 @@ module wf_tracker_table
   assign move_valid_o = cw_alloc;
   assign move_cw_o = cw_alloc_idx;
 
-  // WRITEBACK RESERVATIONS
-  logic rsv_arb_valid;
-  trk_mask_t rsv_gnt;
-  trk_t rsv_idx;
-  logic rsv_take;
-  logic rsv_valid_q;
-  trk_t rsv_trk_q;
-  local_addr_t rsv_addr_q;
-
-  wf_rr_arb #(
-      .N(NumTrk)
-  ) u_rsv_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (rsv_req),
-      .advance_i(rsv_take),
-      .valid_o  (rsv_arb_valid),
-      .gnt_o    (rsv_gnt),
-      .idx_o    (rsv_idx)
+  // WRITEBACK RESERVATIONS AND CANCELS
+  wf_trk_wb_rsv u_wb_rsv (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .rsv_req_i        (rsv_req),
+      .cancel_req_i     (cancel_req),
+      .addr_i           (addr),
+      .rsv_load_o       (rsv_load),
+      .rsv_fire_o       (rsv_fire),
+      .cancel_load_o    (cancel_load),
+      .wb_rsv_valid_o   (wb_rsv_valid_o),
+      .wb_rsv_trk_o     (wb_rsv_trk_o),
+      .wb_rsv_addr_o    (wb_rsv_addr_o),
+      .wb_rsv_ready_i   (wb_rsv_ready_i),
+      .wb_cancel_valid_o(wb_cancel_valid_o),
+      .wb_cancel_trk_o  (wb_cancel_trk_o)
   );
-
-  assign rsv_take = rsv_arb_valid && (!rsv_valid_q || wb_rsv_ready_i);
-  assign rsv_load = rsv_take ? rsv_gnt : '0;
-  assign rsv_fire = trk_decode(rsv_valid_q && wb_rsv_ready_i, rsv_trk_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsv_valid_q <= 1'b0;
-    end else if (rsv_take) begin
-      rsv_valid_q <= 1'b1;
-    end else if (wb_rsv_ready_i) begin
-      rsv_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rsv_take) begin
-      rsv_trk_q  <= rsv_idx;
-      rsv_addr_q <= addr[rsv_idx];
-    end
-  end
-
-  assign wb_rsv_valid_o = rsv_valid_q;
-  assign wb_rsv_trk_o   = rsv_trk_q;
-  assign wb_rsv_addr_o  = rsv_addr_q;
-
-  // RESERVATION CANCELS
-  logic cancel_arb_valid;
-  trk_mask_t cancel_gnt;
-  trk_t cancel_idx;
-  logic cancel_valid_q;
-  trk_t cancel_trk_q;
-
-  wf_rr_arb #(
-      .N(NumTrk)
-  ) u_cancel_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (cancel_req),
-      .advance_i(1'b1),
-      .valid_o  (cancel_arb_valid),
-      .gnt_o    (cancel_gnt),
-      .idx_o    (cancel_idx)
-  );
-
-  assign cancel_load = cancel_gnt;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cancel_valid_q <= 1'b0;
-      cancel_trk_q   <= '0;
-    end else begin
-      cancel_valid_q <= cancel_arb_valid;
-      cancel_trk_q   <= cancel_idx;
-    end
-  end
-
-  assign wb_cancel_valid_o = cancel_valid_q;
-  assign wb_cancel_trk_o   = cancel_trk_q;
-
-  // TIMEOUT SERVICE
-  // One expired wait per cycle is logged, and a writeback that never came is poisoned.
-  logic [NumHomeIdx-1:0] svc_req;
-  logic svc_arb_valid;
-  logic [NumHomeIdx-1:0] svc_gnt;
-  home_idx_t svc_idx;
-  trk_t svc_trk;
-  logic poison_valid_q;
-  trk_t poison_trk_q;
-  logic err_valid_q;
-  err_evt_t err_q;
-  err_evt_t err_d;
-
-  assign svc_req  = {cw_svc_req, trk_svc_req};
-  assign svc_load = svc_gnt;
-  assign svc_trk  = trk_t'(svc_idx);
-
-  wf_rr_arb #(
-      .N(NumHomeIdx)
-  ) u_svc_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (svc_req),
-      .advance_i(1'b1),
-      .valid_o  (svc_arb_valid),
-      .gnt_o    (svc_gnt),
-      .idx_o    (svc_idx)
-  );
-
-  // The expired entry is read through the one-hot grant.
-  local_addr_t svc_addr;
-  agent_t svc_agent;
-  set_t svc_set;
-  logic svc_poison_sel;
-  logic svc_err_sel;
-
-  always_comb begin
-    svc_addr       = '0;
-    svc_agent      = '0;
-    svc_set        = '0;
-    svc_poison_sel = 1'b0;
-    svc_err_sel    = 1'b0;
-    for (int unsigned t = 0; t < NumTrk; t++) begin
-      svc_addr       = svc_addr | (addr[t] & {LocalW{svc_gnt[t]}});
-      svc_agent      = svc_agent | (agent[t] & {AgentW{svc_gnt[t]}});
-      svc_set        = svc_set | (set[t] & {SetW{svc_gnt[t]}});
-      svc_poison_sel = svc_poison_sel | (svc_poison[t] && svc_gnt[t]);
-      svc_err_sel    = svc_err_sel | (svc_err[t] && svc_gnt[t]);
-    end
-    for (int unsigned c = 0; c < NumCw; c++) begin
-      svc_addr    = svc_addr | (cw_addr[c] & {LocalW{svc_gnt[NumTrk+c]}});
-      svc_agent   = svc_agent | (cw_agent[c] & {AgentW{svc_gnt[NumTrk+c]}});
-      svc_set     = svc_set | (local_set(cw_addr[c]) & {SetW{svc_gnt[NumTrk+c]}});
-      svc_err_sel = svc_err_sel | svc_gnt[NumTrk+c];
-    end
-  end
-
-  always_comb begin
-    err_d       = '0;
-    err_d.cls   = ERR_TIMEOUT;
-    err_d.idx   = svc_idx;
-    err_d.addr  = local_line(svc_addr, slice_id_i);
-    err_d.agent = svc_agent;
-    err_d.set   = svc_set;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      poison_valid_q <= 1'b0;
-      poison_trk_q   <= '0;
-      err_valid_q    <= 1'b0;
-    end else begin
-      poison_valid_q <= svc_poison_sel;
-      poison_trk_q   <= svc_trk;
-      err_valid_q    <= svc_err_sel;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (svc_arb_valid) begin
-      err_q <= err_d;
-    end
-  end
-
-  assign wb_poison_valid_o = poison_valid_q;
-  assign wb_poison_trk_o = poison_trk_q;
-  assign err_valid_o = err_valid_q;
-  assign err_o = err_q;
 
   // REPLAY AND RECOVERY
   wf_trk_replay u_replay (
@@ -898,11 +594,7 @@ module wf_tracker_table
 
   // ASSERTIONS
   `WF_ASSERT(a_rcv_leave_wakes, rcv_leave_i |=> (&set_hit))
-  `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free) != '0)
   `WF_ASSERT_NEVER(a_alloc_slot, alloc_valid_i && alloc_slot != trk_decode(1'b1, alloc_trk_i))
-  `WF_ASSERT_NEVER(a_gen_free_binv, binv_avail_o && gen_free_o[binv_trk_o])
-  `WF_ASSERT_NEVER(a_binv_trk_busy, binv_avail_o && !avail[binv_trk_o])
-  `WF_ASSERT_NEVER(a_res_binv_busy, res_valid_i && res_i.binv_valid && !free[res_i.binv_trk])
   `WF_ASSERT_NEVER(
       a_alloc_vs_binv,
       alloc_valid_i && res_valid_i && res_i.binv_valid && alloc_trk_i == res_i.binv_trk)
@@ -916,24 +608,13 @@ module wf_tracker_table
                    alloc_valid_i && ((alloc_kind_i == ALLOC_RCV) != RcvMask[alloc_trk_i]))
   `WF_ASSERT_NEVER(a_rcv_alloc_busy,
                    alloc_valid_i && alloc_kind_i == ALLOC_RCV && !free[alloc_trk_i])
-  `WF_ASSERT_NEVER(a_rcv_no_binv, res_valid_i && res_i.binv_valid && RcvMask[res_i.binv_trk])
-  `WF_ASSERT_NEVER(a_ack_expire_alloc, (ack_expire[NumTrk-1:0] & (alloc_hit | res_binv_dec)) != '0)
   `WF_ASSERT_NEVER(a_rcv_no_rsp, (rsp_load & RcvMask) != '0)
   `WF_ASSERT_NEVER(a_rcv_no_dout, (dout_load & RcvMask) != '0)
-  `WF_ASSERT_NEVER(a_rcv_no_read,
-                   (ar_fire_vec & RcvMask) != '0 || (direct_want && RcvMask[res_i.trk]))
-  `WF_ASSERT(a_rsv_stable, wb_rsv_valid_o && !wb_rsv_ready_i |=> wb_rsv_valid_o && $stable
-                           (wb_rsv_trk_o) && $stable(wb_rsv_addr_o))
-  `WF_ASSERT(a_ar_stable, ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(ar_trk_o) && $stable
-                          (ar_addr_o))
-  `WF_ASSERT_NEVER(a_rel_twice, rel_valid_o && (rel_fast_o[rel_idx_o] || rel_req[rel_idx_o]))
   `WF_ASSERT_NEVER(a_issue_before_init, issue_valid_i && !init_done_i)
-  `WF_ASSERT_KNOWN(a_gen_free_known, gen_free_o)
 
   // Inputs that the table does not use: the CAM keeps way and way-valid, and the memory path
   // handles clean writebacks.
   logic unused;
-  assign unused = ^{alloc_way_i, alloc_way_valid_i, wb_clean_i, wake_valid, wake_idx,
-                    cancel_arb_valid};
+  assign unused = ^{alloc_way_i, alloc_way_valid_i, wb_clean_i, wake_valid, wake_idx};
 
 endmodule

@@ -103,8 +103,6 @@ module wf_trk_entry
 );
 
   localparam bit IsRcv = Idx >= RcvTrkBase;
-  localparam int unsigned AgeW = 3;
-  localparam logic [AgeW-1:0] AgeExpire = AgeW'(5);
 
   typedef enum logic [3:0] {
     PH_IDLE         = 4'd0,
@@ -132,7 +130,6 @@ module wf_trk_entry
   cpl_kind_e cpl_q, cpl_d;
   grant_e grant_q, grant_d;
   trk_t victim_q, victim_d;
-  logic [AgeW-1:0] age_q, age_d;
 
   logic binv_q, binv_d;  // back-invalidation tracker
   logic bpoison_q, bpoison_d;  // victim owner failed, the line is written poisoned
@@ -142,12 +139,7 @@ module wf_trk_entry
   logic rd_started_q, rd_started_d;
   logic rd_data_q, rd_data_d;
   logic poison_q, poison_d;
-  logic fwded_q, fwded_d;
-  logic nodata_q, nodata_d;
   logic snp_to_q, snp_to_d;
-  logic dirty_q, dirty_d;
-  logic wbd_q, wbd_d;
-  logic ack_q, ack_d;
   logic rsv_sel_q, rsv_sel_d;
   logic rsv_q, rsv_d;
   logic sent_q, sent_d;
@@ -172,15 +164,10 @@ module wf_trk_entry
   logic dirty_seen;
   logic wbd_seen;
   logic ack_seen;
-  logic running;
-  logic expired;
-  logic wbgo_wait;
-  logic binv_data_wait;
-  logic binv_poison_want;
-  logic rcv_poison_want;
+  logic binv_rsv;
   logic owner_lost;
   logic snp_to_seen;
-  logic binv_owner_to;
+  logic fresh;
 
   assign res_hit = res_valid_i && res_i.trk == trk_t'(Idx) &&
       (res_i.kind == OP_REQ || res_i.kind == OP_REBUILD);
@@ -193,100 +180,61 @@ module wf_trk_entry
   assign race_match_o = binv_now && victim_line && !binv_q &&
       (pre_commit || phase_q == PH_IN_PIPE || phase_q == PH_WAIT_VICTIM);
 
-  assign fwded_seen = fwded_q || owner_fwded_i;
-  assign nodata_seen = nodata_q || owner_nodata_i;
-  assign dirty_seen = dirty_q || binv_dirty_i;
-  assign wbd_seen = wbd_q || wb_data_i;
-  assign ack_seen = ack_q || comp_ack_i;
-
-  // PROGRESS REQUESTS
-  logic active_req;
-  logic active_binv;
-  logic binv_rsv;
-
-  assign active_req = phase_q == PH_ACTIVE && !binv_q;
-  assign active_binv = phase_q == PH_ACTIVE && binv_q;
-  assign binv_rsv = owner_q || bpoison_q;
-  assign wbgo_wait = active_req && cpl_q == CPL_WB_GO && sent_q;
-  assign binv_data_wait = active_binv && dirty_q && snp_done_i;
   // The timeout pulse comes with the rise of snp_done_i, so it is taken in that same cycle too.
   assign snp_to_seen = snp_to_q || snp_timeout_i;
-  // A BINV owner that answered ACK held the line clean, so a timeout of a sharer poisons nothing.
-  assign binv_owner_to = snp_to_seen && !nodata_seen;
-  assign binv_poison_want = active_binv && snp_done_i && rsv_q && !dirty_seen &&
-      (binv_owner_to || bpoison_q);
-  assign rcv_poison_want = phase_q == PH_RCV_POISON && rsv_q;
   // An agent that timed out on this QUERY may not be in the failed mask yet.
   assign owner_lost = !qry_owned_i && (failed_any_i || snp_to_seen);
 
-  always_comb begin
-    dout_req_o = 1'b0;
-    rsp_req_o  = 1'b0;
-    rsp_op_o   = RSPO_COMP;
-    rsv_req_o  = 1'b0;
-    if (phase_q == PH_ERROR && !sent_q) begin
-      if (op_q == REQ_PUTX) begin
-        rsp_req_o = 1'b1;
-        rsp_op_o  = RSPO_WB_ERR;
-      end else begin
-        dout_req_o = 1'b1;
-      end
-    end else if (active_req && !sent_q) begin
-      unique case (cpl_q)
-        CPL_DAT: dout_req_o = rd_data_q && snp_done_i;
-        CPL_FWD: begin
-          rsp_req_o  = fwded_q && snp_done_i;
-          dout_req_o = rd_started_q && rd_data_q && snp_done_i;
-        end
-        CPL_COMP_UPG: begin
-          rsp_req_o = snp_done_i;
-          rsp_op_o  = RSPO_COMP_UPG;
-        end
-        CPL_WB_GO: begin
-          rsv_req_o = !rsv_q && !rsv_sel_q;
-          rsp_req_o = rsv_q;
-          rsp_op_o  = RSPO_WB_GO;
-        end
-        CPL_WB_STALE: begin
-          rsp_req_o = 1'b1;
-          rsp_op_o  = RSPO_WB_STALE;
-        end
-        default: ;
-      endcase
-    end else if (active_binv) begin
-      rsv_req_o = binv_rsv && !rsv_q && !rsv_sel_q;
-    end else if (phase_q == PH_RCV_POISON) begin
-      rsv_req_o = !rsv_q && !rsv_sel_q;
-    end
-  end
-
-  assign rsp_cw_o = rsp_op_o == RSPO_COMP || rsp_op_o == RSPO_COMP_UPG;
-  assign cancel_req_o = active_binv && snp_done_i && rsv_q && !dirty_seen && !binv_owner_to &&
-      !bpoison_q;
-  assign dout_error_o = phase_q == PH_ERROR;
-  assign dout_poison_o = phase_q == PH_ERROR || poison_q;
-  assign grant_o = (phase_q == PH_ERROR) ? GRANT_I : grant_q;
-  assign snp_hold_o = active_binv && owner_q && !rsv_q;
-
-  // TIMEOUT
-  // Ages count ticks of a quarter of the bound, so expiry at five ticks lands between one and
-  // one and a quarter bounds after the wait started.
-  assign running = phase_q == PH_WAIT_ACK || (wbgo_wait && !wbd_q) || (binv_data_wait && !wbd_q);
-  assign expired = age_q == AgeExpire;
-  assign svc_err_o = running && expired;
-  assign svc_poison_o = (running && expired && phase_q == PH_ACTIVE) || binv_poison_want ||
-      rcv_poison_want;
-  assign svc_req_o = (running && expired && !wbd_seen && !ack_seen) || binv_poison_want ||
-      rcv_poison_want;
-
-  always_comb begin
-    age_d = age_q;
-    if (!running || !timeout_en_i) begin
-      age_d = '0;
-    end else if (tick_i && !expired) begin
-      age_d = age_q + 1'b1;
-    end
-  end
+  // PROGRESS REQUESTS AND TIMEOUT
+  wf_trk_progress u_progress (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .error_i       (phase_q == PH_ERROR),
+      .active_i      (phase_q == PH_ACTIVE),
+      .wait_ack_i    (phase_q == PH_WAIT_ACK),
+      .rcv_poison_i  (phase_q == PH_RCV_POISON),
+      .op_i          (op_q),
+      .cpl_i         (cpl_q),
+      .grant_i       (grant_q),
+      .binv_i        (binv_q),
+      .bpoison_i     (bpoison_q),
+      .owner_i       (owner_q),
+      .sent_i        (sent_q),
+      .rd_started_i  (rd_started_q),
+      .rd_data_i     (rd_data_q),
+      .poison_i      (poison_q),
+      .rsv_i         (rsv_q),
+      .rsv_sel_i     (rsv_sel_q),
+      .snp_to_seen_i (snp_to_seen),
+      .fresh_i       (fresh),
+      .snp_done_i    (snp_done_i),
+      .owner_fwded_i (owner_fwded_i),
+      .owner_nodata_i(owner_nodata_i),
+      .binv_dirty_i  (binv_dirty_i),
+      .wb_data_i     (wb_data_i),
+      .comp_ack_i    (comp_ack_i),
+      .tick_i        (tick_i),
+      .timeout_en_i  (timeout_en_i),
+      .fwded_seen_o  (fwded_seen),
+      .nodata_seen_o (nodata_seen),
+      .dirty_seen_o  (dirty_seen),
+      .wbd_seen_o    (wbd_seen),
+      .ack_seen_o    (ack_seen),
+      .binv_rsv_o    (binv_rsv),
+      .dout_req_o    (dout_req_o),
+      .dout_error_o  (dout_error_o),
+      .dout_poison_o (dout_poison_o),
+      .grant_o       (grant_o),
+      .rsp_req_o     (rsp_req_o),
+      .rsp_op_o      (rsp_op_o),
+      .rsp_cw_o      (rsp_cw_o),
+      .rsv_req_o     (rsv_req_o),
+      .cancel_req_o  (cancel_req_o),
+      .snp_hold_o    (snp_hold_o),
+      .svc_req_o     (svc_req_o),
+      .svc_poison_o  (svc_poison_o),
+      .svc_err_o     (svc_err_o)
+  );
 
   // RELEASE AND STATUS
   // A victim line that a sent-back tracker still holds is never handed off by its BINV tracker.
@@ -332,12 +280,7 @@ module wf_trk_entry
     rd_started_d = rd_started_q;
     rd_data_d    = rd_data_q || rd_done_i;
     poison_d     = poison_q || (rd_done_i && rd_poison_i);
-    fwded_d      = fwded_seen;
-    nodata_d     = nodata_seen;
     snp_to_d     = snp_to_q || snp_timeout_i;
-    dirty_d      = dirty_seen;
-    wbd_d        = wbd_seen;
-    ack_d        = ack_seen;
     rsv_sel_d    = (rsv_sel_q || rsv_load_i) && !rsv_fire_i;
     rsv_d        = rsv_q || rsv_fire_i;
     sent_d       = sent_q || dout_load_i || rsp_load_i;
@@ -349,6 +292,7 @@ module wf_trk_entry
     rebuild_d    = rebuild_q;
     qry_d        = qry_q || qry_load_i;
     rel_sel_d    = rel_sel_q || rel_load_i;
+    fresh        = 1'b0;
 
     unique case (phase_q)
       PH_ENTRANCE: begin
@@ -571,14 +515,10 @@ module wf_trk_entry
     // Every new transaction starts with clean progress flags. A read whose owner has failed
     // is served from memory and goes out poisoned.
     if (binv_hit || alloc_hit_i || (res_hit && res_i.outcome == RES_DONE)) begin
+      fresh     = 1'b1;
       rd_data_d = 1'b0;
       poison_d  = res_hit && res_i.poison;
-      fwded_d   = 1'b0;
-      nodata_d  = 1'b0;
       snp_to_d  = 1'b0;
-      dirty_d   = 1'b0;
-      wbd_d     = 1'b0;
-      ack_d     = 1'b0;
       rsv_sel_d = 1'b0;
       rsv_d     = 1'b0;
       sent_d    = 1'b0;
@@ -602,7 +542,6 @@ module wf_trk_entry
       cpl_q        <= CPL_NONE;
       grant_q      <= GRANT_I;
       victim_q     <= '0;
-      age_q        <= '0;
       binv_q       <= 1'b0;
       bpoison_q    <= 1'b0;
       owner_q      <= 1'b0;
@@ -611,12 +550,7 @@ module wf_trk_entry
       rd_started_q <= 1'b0;
       rd_data_q    <= 1'b0;
       poison_q     <= 1'b0;
-      fwded_q      <= 1'b0;
-      nodata_q     <= 1'b0;
       snp_to_q     <= 1'b0;
-      dirty_q      <= 1'b0;
-      wbd_q        <= 1'b0;
-      ack_q        <= 1'b0;
       rsv_sel_q    <= 1'b0;
       rsv_q        <= 1'b0;
       sent_q       <= 1'b0;
@@ -633,7 +567,6 @@ module wf_trk_entry
       cpl_q        <= cpl_d;
       grant_q      <= grant_d;
       victim_q     <= victim_d;
-      age_q        <= age_d;
       binv_q       <= binv_d;
       bpoison_q    <= bpoison_d;
       owner_q      <= owner_d;
@@ -642,12 +575,7 @@ module wf_trk_entry
       rd_started_q <= rd_started_d;
       rd_data_q    <= rd_data_d;
       poison_q     <= poison_d;
-      fwded_q      <= fwded_d;
-      nodata_q     <= nodata_d;
       snp_to_q     <= snp_to_d;
-      dirty_q      <= dirty_d;
-      wbd_q        <= wbd_d;
-      ack_q        <= ack_d;
       rsv_sel_q    <= rsv_sel_d;
       rsv_q        <= rsv_d;
       sent_q       <= sent_d;
