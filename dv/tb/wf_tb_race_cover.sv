@@ -45,7 +45,11 @@ module wf_tb_race_cover
     input logic          [    WaitDepth-1:0]          wq_holding_i,
     input req_flit_t     [    WaitDepth-1:0]          wq_req_i,
     input set_t          [    WaitDepth-1:0]          wq_set_i,
-    input logic          [    WaitDepth-1:0]          wq_way_valid_i
+    input logic          [    WaitDepth-1:0]          wq_way_valid_i,
+    // COMP_ACK waits and epochs of the tracker table
+    input trk_mask_t                                  ack_wait_i,
+    input logic          [   NumHomeIdx-1:0]          svc_load_i,
+    input epoch_t        [   NumHomeIdx-1:0]          epochs_i
 );
 
   // COUNTERS
@@ -90,6 +94,7 @@ module wf_tb_race_cover
     CntPutxRebuildFwdX,
     CntFailBeforeAckFwd,
     CntBinvDataAfterOtherFail,
+    CntCackEpochStep,
     NumCounters
   } counter_e;
 
@@ -128,7 +133,8 @@ module wf_tb_race_cover
       "putx_rebuild_fwd_s",
       "putx_rebuild_fwd_x",
       "fail_before_ack_fwd",
-      "binv_data_after_other_fail"
+      "binv_data_after_other_fail",
+      "cack_epoch_step"
   };
 
   // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
@@ -184,6 +190,8 @@ module wf_tb_race_cover
   set_t res_set_qq;
   logic write_q;
   logic write_qq;
+  trk_mask_t ack_expire_q;
+  epoch_t [NumTrk-1:0] ack_epoch_q;
 
   function automatic longint key(int agent, local_addr_t line);
     return (longint'(agent) << LocalW) | longint'(line);
@@ -215,6 +223,7 @@ module wf_tb_race_cover
       local_addr_t                    line;
       longint                         k;
       line_history_t                  h;
+      bit                             stepped;
       cycle++;
 
       released = rel_fast_i;
@@ -379,6 +388,15 @@ module wf_tb_race_cover
           count[CntBinvDataAfterOtherFail]++;
       end
 
+      // COMP_ACK TIMEOUTS
+      // A tracker kept for its own COMP_ACK, whose wait the timeout service takes, is counted
+      // once its epoch is seen one step on in the next cycle.
+      stepped = 0;
+      for (int t = 0; t < NumTrk; t++) begin
+        if (ack_expire_q[t] && epochs_i[t] == epoch_t'(ack_epoch_q[t] + 1'b1)) stepped = 1;
+      end
+      if (stepped) count[CntCackEpochStep]++;
+
       // HISTORY UPDATES
       if (req_valid_i && req_i.op inside {REQ_GETS, REQ_GETX, REQ_PUTX}) begin
         k = key(int'(req_i.src), line_local(req_i.addr));
@@ -457,6 +475,8 @@ module wf_tb_race_cover
       res_valid_q  <= res_valid_i;
       res_set_q    <= res_i.set;
       write_q      <= sf_write_i && res_valid_i;
+      ack_expire_q <= ack_wait_i & svc_load_i[NumTrk-1:0];
+      ack_epoch_q  <= epochs_i[NumTrk-1:0];
     end else begin
       // The counters survive a reset in mid-test, the model of the home does not.
       foreach (idx_held[s]) begin
@@ -468,6 +488,7 @@ module wf_tb_race_cover
       failed_q    <= '0;
       res_valid_q <= 1'b0;
       res_valid_qq <= 1'b0;
+      ack_expire_q <= '0;
     end
   end
 
@@ -534,12 +555,15 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .res_i            (res),
     .sf_write_i       (sf_write),
     // The only references below the home node's own signals: the class FIFO and wait-queue
-    // ports inside ingress.
+    // ports inside ingress, and the epoch unit of the tracker table.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
     .wq_holding_i     (u_req_ingress.u_wait_queue.holding_o),
     .wq_req_i         (u_req_ingress.u_wait_queue.req_o),
     .wq_set_i         (u_req_ingress.u_wait_queue.set_o),
-    .wq_way_valid_i   (u_req_ingress.u_wait_queue.way_valid_o)
+    .wq_way_valid_i   (u_req_ingress.u_wait_queue.way_valid_o),
+    .ack_wait_i       (u_tracker_table.u_epochs.ack_wait_i),
+    .svc_load_i       (u_tracker_table.u_epochs.svc_load_i),
+    .epochs_i         (u_tracker_table.u_epochs.epochs_o)
 );
