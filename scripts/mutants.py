@@ -26,6 +26,8 @@ MAX_WAIVERS = 2
 UNITS = {
     "req_ingress": ["wf_req_ingress", "wf_req_fifo", "wf_wait_queue", "wf_hazard_cam"],
     "tracker_table": ["wf_tracker_table", "wf_trk_entry", "wf_cw_table", "wf_trk_cpl",
+                      "wf_trk_pools", "wf_trk_timeout", "wf_trk_epochs", "wf_trk_release",
+                      "wf_trk_read", "wf_trk_wb_rsv", "wf_trk_progress",
                       "wf_trk_replay", "wf_rr_arb"],
     "sf_pipeline": ["wf_sf_pipeline", "wf_sf_bank", "wf_sf_decode", "wf_sf_decide",
                     "wf_sf_encode", "wf_plru", "wf_secded_enc", "wf_secded_dec"],
