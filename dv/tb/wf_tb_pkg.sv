@@ -285,5 +285,10 @@ package wf_tb_pkg;
   `include "wf_tb_apb.svh"
   `include "wf_tb_monitor.svh"
   `include "wf_tb_env.svh"
+  `include "wf_tb_env_checks.svh"
+  `include "wf_tb_directed_tests.svh"
+  `include "wf_tb_race_tests.svh"
+  `include "wf_tb_ras_tests.svh"
+  `include "wf_tb_random_tests.svh"
 
 endpackage
