@@ -109,7 +109,7 @@ Snoop-filter pipeline (``wf_sf_pipeline``)
 
    An op is not issued to a bank in a cycle when an older op writes it. Ops that read a set
    before an older op to the same set has written it take that op's row from the W stage, or
-   from the row written the cycle before, at C.
+   from the row written the cycle before, at C (``wf_sf_bypass``).
 
 Sharer encoding (``wf_sharer_codec``)
    The small build keeps an exact 16-bit vector. The large build keeps four exact pointers and

@@ -24,6 +24,7 @@ rtl/wf_scrubber.sv
 rtl/wf_secded_dec.sv
 rtl/wf_secded_enc.sv
 rtl/wf_sf_bank.sv
+rtl/wf_sf_bypass.sv
 rtl/wf_sf_decide.sv
 rtl/wf_sf_decode.sv
 rtl/wf_sf_encode.sv

@@ -106,15 +106,6 @@ module wf_sf_pipeline
   logic                          w_hold_q;  // a tracker committed way w_way_q
   way_t                          w_way_q;
 
-  logic                          last_valid_q;
-  set_t                          last_set_q;
-  tag_row_t                      last_tags_q;
-  state_row_t                    last_states_q;
-  plru_t                         last_plru_q;
-  lost_count_t                   last_count_q;
-  logic                          last_hold_q;
-  way_t                          last_way_q;
-
   logic                          res_valid_q;
   sf_result_t                    res_q;
 
@@ -349,72 +340,48 @@ module wf_sf_pipeline
   end
 
   // C: SAME-SET BYPASS
-  // The row being written (W) and the row written last cycle are newer than the RAM read and
-  // replace it whole. A replaced read raises no error event and needs no repair.
   set_t        c_set;
   tag_t        c_tag;
-  logic        from_w;
-  logic        from_last;
   logic        bypassed;
   tag_row_t    m_tags;
   state_row_t  m_states;
   plru_t       m_plru;
   lost_count_t m_count;
   way_mask_t   m_hit;
-  way_mask_t   ram_hit;
-  way_mask_t   w_hit;
-  way_mask_t   last_hit;
   way_mask_t   excluded;
 
-  assign c_set     = local_set(c_op_q.addr);
-  assign c_tag     = local_tag(c_op_q.addr);
-  assign from_w    = w_valid_q && (w_set_q == c_set);
-  assign from_last = last_valid_q && (last_set_q == c_set);
-  assign bypassed  = from_w || from_last;
+  assign c_set = local_set(c_op_q.addr);
+  assign c_tag = local_tag(c_op_q.addr);
 
-  always_comb begin
-    for (int unsigned way = 0; way < SfWays; way++) begin
-      ram_hit[way] = c_tag_clean_q[way] ? c_hit_q[way] : c_tags_q[way].valid &&
-          !c_tags_q[way].lost && (c_tags_q[way].tag == c_tag);
-      w_hit[way] = w_tags_q[way].valid && !w_tags_q[way].lost && (w_tags_q[way].tag == c_tag);
-      last_hit[way] = last_tags_q[way].valid && !last_tags_q[way].lost &&
-          (last_tags_q[way].tag == c_tag);
-    end
-  end
-
-  always_comb begin
-    if (from_w) begin
-      m_tags   = w_tags_q;
-      m_states = w_states_q;
-      m_plru   = w_plru_q;
-      m_count  = w_count_q;
-      m_hit    = w_hit;
-    end else if (from_last) begin
-      m_tags   = last_tags_q;
-      m_states = last_states_q;
-      m_plru   = last_plru_q;
-      m_count  = last_count_q;
-      m_hit    = last_hit;
-    end else begin
-      m_tags   = c_tags_q;
-      m_states = c_states_q;
-      m_plru   = c_plru_q;
-      m_count  = c_count_q;
-      m_hit    = ram_hit;
-    end
-  end
-
-  // The CAM sees a commit two cycles after it, so the ways of the two previous commits to this
-  // set are added to the held ways read at D.
-  always_comb begin
-    excluded = c_held_q;
-    if (from_w && w_hold_q) begin
-      excluded[w_way_q] = 1'b1;
-    end
-    if (from_last && last_hold_q) begin
-      excluded[last_way_q] = 1'b1;
-    end
-  end
+  wf_sf_bypass u_bypass (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .init_done_i    (init_done_q),
+      .c_set_i        (c_set),
+      .c_tag_i        (c_tag),
+      .ram_tags_i     (c_tags_q),
+      .ram_states_i   (c_states_q),
+      .ram_plru_i     (c_plru_q),
+      .ram_count_i    (c_count_q),
+      .ram_hit_i      (c_hit_q),
+      .ram_tag_clean_i(c_tag_clean_q),
+      .held_i         (c_held_q),
+      .w_valid_i      (w_valid_q),
+      .w_set_i        (w_set_q),
+      .w_tags_i       (w_tags_q),
+      .w_states_i     (w_states_q),
+      .w_plru_i       (w_plru_q),
+      .w_count_i      (w_count_q),
+      .w_hold_i       (w_hold_q),
+      .w_way_i        (w_way_q),
+      .bypassed_o     (bypassed),
+      .tags_o         (m_tags),
+      .states_o       (m_states),
+      .plru_o         (m_plru),
+      .count_o        (m_count),
+      .hit_o          (m_hit),
+      .excluded_o     (excluded)
+  );
 
   // C: COMMIT
   logic           c_race;
@@ -620,31 +587,6 @@ module wf_sf_pipeline
   assign tag_wdata   = init_done_q ? row_tag_code : empty_tag_code;
   assign state_wdata = init_done_q ? row_state_code : empty_state_code;
   assign plru_wdata  = init_done_q ? w_plru_q : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_set_q   <= '0;
-      last_hold_q  <= 1'b0;
-      last_way_q   <= '0;
-    end else begin
-      last_valid_q <= w_valid_q && init_done_q;
-      if (w_valid_q) begin
-        last_set_q  <= w_set_q;
-        last_hold_q <= w_hold_q;
-        last_way_q  <= w_way_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_valid_q) begin
-      last_tags_q   <= w_tags_q;
-      last_states_q <= w_states_q;
-      last_plru_q   <= w_plru_q;
-      last_count_q  <= w_count_q;
-    end
-  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

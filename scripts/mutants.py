@@ -27,7 +27,7 @@ UNITS = {
     "req_ingress": ["wf_req_ingress", "wf_req_fifo", "wf_wait_queue", "wf_hazard_cam"],
     "tracker_table": ["wf_tracker_table", "wf_trk_entry", "wf_cw_table", "wf_trk_cpl",
                       "wf_trk_replay", "wf_rr_arb"],
-    "sf_pipeline": ["wf_sf_pipeline", "wf_sf_bank", "wf_sf_decode", "wf_sf_decide",
+    "sf_pipeline": ["wf_sf_pipeline", "wf_sf_bank", "wf_sf_bypass", "wf_sf_decode", "wf_sf_decide",
                     "wf_sf_encode", "wf_plru", "wf_secded_enc", "wf_secded_dec"],
     "sharer_codec": ["wf_sharer_codec"],
     "snoop_unit": ["wf_snoop_unit"],

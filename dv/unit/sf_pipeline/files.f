@@ -5,6 +5,7 @@ rtl/wf_secded_dec.sv
 rtl/wf_sharer_codec.sv
 rtl/wf_plru.sv
 rtl/wf_sf_bank.sv
+rtl/wf_sf_bypass.sv
 rtl/wf_sf_decode.sv
 rtl/wf_sf_decide.sv
 rtl/wf_sf_encode.sv

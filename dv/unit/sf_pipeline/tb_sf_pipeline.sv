@@ -1659,8 +1659,9 @@ module tb_sf_pipeline;
   int unsigned count_from_last = 0;
 
   always @(posedge clk) begin
-    if (u_dut.c_valid_q && u_dut.from_w && u_dut.w_count_q != 0) count_from_w++;
-    if (u_dut.c_valid_q && !u_dut.from_w && u_dut.from_last && u_dut.last_count_q != 0)
+    if (u_dut.c_valid_q && u_dut.u_bypass.from_w && u_dut.w_count_q != 0) count_from_w++;
+    if (u_dut.c_valid_q && !u_dut.u_bypass.from_w && u_dut.u_bypass.from_last &&
+        u_dut.u_bypass.last_count_q != 0)
       count_from_last++;
   end
 

@@ -138,8 +138,8 @@ before any buffering. No layout has been run.
 - In the large build an entry rebuilt by QUERY keeps two sharers exact and goes coarse with three
   or more, where a normal entry keeps four pointers. This is safe (a superset) and stated in the
   interface specification.
-- The snoop unit, the filter pipeline and the tracker table are each past the guide of about 600
-  lines of logic for one file and are not split yet.
+- The snoop unit and the tracker table are each past the guide of about 600 lines of logic for one
+  file and are not split yet.
 - Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
   buffering, after two attempts on each failing path (best figures: small -26.4 ps, large -273.5
   ps). The synthesis estimate of the layout meets the clock in both builds. The worst netlist path
