@@ -10,7 +10,9 @@ module wf_sf_bypass
     input  logic                        clk_i,
     input  logic                        rst_ni,
     input  logic                        init_done_i,
-    // op at C and its RAM read
+    // op at D, op at C and its RAM read
+    input  set_t                        d_set_i,
+    input  logic                        c_valid_i,
     input  set_t                        c_set_i,
     input  tag_t                        c_tag_i,
     input  sf_tag_word_t   [SfWays-1:0] ram_tags_i,
@@ -75,15 +77,24 @@ module wf_sf_bypass
   end
 
   // SOURCE OF THE ROW
-  // A replaced read raises no error event and needs no repair.
+  // The sets are compared a cycle ahead, while the op is at D: the op now at C is at W when the
+  // op gets to C, if it writes, and the row now at W is then the row written last cycle. The
+  // row select thus starts at a flop. A replaced read raises no error event and needs no repair.
+  logic      w_same_q;  // the op at C has the set of the row at W
+  logic      last_same_q;  // the op at C has the set of the row written last cycle
   logic      from_w;
   logic      from_last;
   way_mask_t ram_hit;
   way_mask_t w_hit;
   way_mask_t last_hit;
 
-  assign from_w     = w_valid_i && (w_set_i == c_set_i);
-  assign from_last  = last_valid_q && (last_set_q == c_set_i);
+  always_ff @(posedge clk_i) begin
+    w_same_q    <= c_set_i == d_set_i;
+    last_same_q <= w_set_i == d_set_i;
+  end
+
+  assign from_w     = w_valid_i && w_same_q;
+  assign from_last  = last_valid_q && last_same_q;
   assign bypassed_o = from_w || from_last;
 
   always_comb begin
@@ -134,5 +145,7 @@ module wf_sf_bypass
   // ASSERTIONS
   `WF_ASSERT_KNOWN(BypassedKnown, bypassed_o)
   `WF_ASSERT_IMPLIES(LastRowAfterSweep, last_valid_q, init_done_i)
+  `WF_ASSERT_IMPLIES(FromWSet, c_valid_i, from_w == (w_valid_i && (w_set_i == c_set_i)))
+  `WF_ASSERT_IMPLIES(FromLastSet, c_valid_i, from_last == (last_valid_q && (last_set_q == c_set_i)))
 
 endmodule

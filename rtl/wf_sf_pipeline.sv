@@ -357,6 +357,8 @@ module wf_sf_pipeline
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .init_done_i    (init_done_q),
+      .d_set_i        (local_set(d_op_q.addr)),
+      .c_valid_i      (c_valid_q),
       .c_set_i        (c_set),
       .c_tag_i        (c_tag),
       .ram_tags_i     (c_tags_q),
