@@ -20,12 +20,14 @@ module wf_ram_1p #(
   localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowSelW = (Rows > 1) ? $clog2(Rows) : 1;
+  localparam int unsigned SelW = 64;  // read data bits behind one copy of the row select
+  localparam int unsigned SelCopies = (Width + SelW - 1) / SelW;
 
   logic [Cols*MacroWidth-1:0] wdata_pad;
   logic [Rows-1:0][Cols*MacroWidth-1:0] rdata_row;
   logic [MacroAddrW-1:0] macro_addr;
   logic [RowSelW-1:0] row_sel;
-  logic [RowSelW-1:0] row_sel_q;
+  logic [Rows-1:0] rd_row;
 
   assign wdata_pad = {{(Cols * MacroWidth - Width) {1'b0}}, wdata_i};
   assign macro_addr = MacroAddrW'(addr_i);
@@ -34,12 +36,6 @@ module wf_ram_1p #(
     assign row_sel = addr_i[AddrW-1:MacroAddrW];
   end else begin : g_one_row
     assign row_sel = '0;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      row_sel_q <= row_sel;
-    end
   end
 
   // TILES
@@ -78,6 +74,34 @@ module wf_ram_1p #(
     end
   end
 
-  assign rdata_o = rdata_row[row_sel_q][Width-1:0];
+  // READ SELECT
+  // The row read is registered one-hot, in one copy for every SelW bits of read data, and a
+  // RAM that was not read gives zero, so that a reader can OR several RAMs without a select of
+  // its own. The copies are kept apart, because synthesis joins equal registers, and a single
+  // select would reach the whole word late, after the macros' clock-to-output time.
+  for (genvar r = 0; r < Rows; r++) begin : g_rd_row
+    assign rd_row[r] = en_i && !we_i && (row_sel == RowSelW'(r));
+  end
+
+  for (genvar copy = 0; copy < SelCopies; copy++) begin : g_rd_sel
+    localparam int unsigned Lsb = copy * SelW;
+    localparam int unsigned Bits = (Width - Lsb < SelW) ? Width - Lsb : SelW;
+
+    (* keep *) logic [Rows-1:0] rd_sel_q;
+    logic [Bits-1:0] rdata;
+
+    always_ff @(posedge clk_i) begin
+      rd_sel_q <= rd_row;
+    end
+
+    always_comb begin
+      rdata = '0;
+      for (int unsigned r = 0; r < Rows; r++) begin
+        rdata |= rdata_row[r][Lsb+:Bits] & {Bits{rd_sel_q[r]}};
+      end
+    end
+
+    assign rdata_o[Lsb+:Bits] = rdata;
+  end
 
 endmodule

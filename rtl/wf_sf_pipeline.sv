@@ -74,7 +74,6 @@ module wf_sf_pipeline
   // STAGE REGISTERS
   logic                          d_valid_q;
   sf_op_t                        d_op_q;
-  logic           [NumBanks-1:0] d_bank_sel_q;  // one-hot bank read in E
 
   logic                          c_valid_q;
   sf_op_t                        c_op_q;
@@ -190,19 +189,18 @@ module wf_sf_pipeline
   // E TO D
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d_valid_q    <= 1'b0;
-      d_op_q       <= '0;
-      d_bank_sel_q <= '0;
+      d_valid_q <= 1'b0;
+      d_op_q    <= '0;
     end else begin
       d_valid_q <= e_valid;
       if (e_valid) begin
-        d_op_q       <= e_op;
-        d_bank_sel_q <= bank_read;
+        d_op_q <= e_op;
       end
     end
   end
 
   // D: DECODE AND TAG COMPARE
+  // A bank that was not read gives zero, so the row read is the OR of the banks.
   logic  [  TagRowW-1:0] d_tag_row;
   logic  [StateRowW-1:0] d_state_row;
   plru_t                 d_plru;
@@ -212,9 +210,9 @@ module wf_sf_pipeline
     d_state_row = '0;
     d_plru      = '0;
     for (int unsigned bank = 0; bank < NumBanks; bank++) begin
-      d_tag_row |= tag_rdata[bank] & {TagRowW{d_bank_sel_q[bank]}};
-      d_state_row |= state_rdata[bank] & {StateRowW{d_bank_sel_q[bank]}};
-      d_plru |= plru_rdata[bank] & {PlruW{d_bank_sel_q[bank]}};
+      d_tag_row |= tag_rdata[bank];
+      d_state_row |= state_rdata[bank];
+      d_plru |= plru_rdata[bank];
     end
   end
 
