@@ -8,14 +8,15 @@ module wf_req_fifo
     localparam int unsigned PtrW  = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CntW  = $clog2(Depth + 1)
 ) (
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      push_i,
-    input  req_flit_t push_data_i,
-    input  logic      pop_i,
-    output logic      valid_o,
-    output req_flit_t head_o,
-    output logic      full_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        push_i,
+    input  req_flit_t   push_data_i,
+    input  logic        pop_i,
+    output logic        valid_o,
+    output req_flit_t   head_o,
+    output local_addr_t head_line_next_o,  // line of head_o in the next cycle
+    output logic        full_o
 );
 
   req_flit_t [Depth-1:0] mem_q;
@@ -26,6 +27,7 @@ module wf_req_fifo
   logic [PtrW-1:0] next_ptr;
   logic head_load;
   logic head_from_push;
+  req_flit_t head_new;
 
   function automatic logic [PtrW-1:0] ptr_inc(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
@@ -41,6 +43,8 @@ module wf_req_fifo
   assign next_ptr = ptr_inc(rd_ptr_q);
   assign head_from_push = (count_q == '0) || (count_q == CntW'(1) && pop_i);
   assign head_load = head_from_push ? push_i : pop_i;
+  assign head_new = head_from_push ? push_data_i : mem_q[next_ptr];
+  assign head_line_next_o = line_local(head_load ? head_new.addr : head_q.addr);
 
   // POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -72,7 +76,7 @@ module wf_req_fifo
 
   always_ff @(posedge clk_i) begin
     if (head_load) begin
-      head_q <= head_from_push ? push_data_i : mem_q[next_ptr];
+      head_q <= head_new;
     end
   end
 

@@ -106,6 +106,7 @@ module wf_req_ingress
   logic [NumReqClasses-1:0] head_valid;
   req_flit_t [NumReqClasses-1:0] head;
   logic [NumReqClasses-1:0] fifo_full;
+  local_addr_t [NumReqClasses-1:0] head_line_next;
 
   assign fifo_push[CLASS_READ] = req_valid_i && req_i.op != REQ_PUTX;
   assign fifo_push[CLASS_WB]   = req_valid_i && req_i.op == REQ_PUTX;
@@ -113,27 +114,29 @@ module wf_req_ingress
   wf_req_fifo #(
       .Depth(ReqReadCredits)
   ) u_read_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (fifo_push[CLASS_READ]),
-      .push_data_i(req_i),
-      .pop_i      (fifo_pop[CLASS_READ]),
-      .valid_o    (head_valid[CLASS_READ]),
-      .head_o     (head[CLASS_READ]),
-      .full_o     (fifo_full[CLASS_READ])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (fifo_push[CLASS_READ]),
+      .push_data_i     (req_i),
+      .pop_i           (fifo_pop[CLASS_READ]),
+      .valid_o         (head_valid[CLASS_READ]),
+      .head_o          (head[CLASS_READ]),
+      .head_line_next_o(head_line_next[CLASS_READ]),
+      .full_o          (fifo_full[CLASS_READ])
   );
 
   wf_req_fifo #(
       .Depth(ReqWbCredits)
   ) u_wb_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (fifo_push[CLASS_WB]),
-      .push_data_i(req_i),
-      .pop_i      (fifo_pop[CLASS_WB]),
-      .valid_o    (head_valid[CLASS_WB]),
-      .head_o     (head[CLASS_WB]),
-      .full_o     (fifo_full[CLASS_WB])
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .push_i          (fifo_push[CLASS_WB]),
+      .push_data_i     (req_i),
+      .pop_i           (fifo_pop[CLASS_WB]),
+      .valid_o         (head_valid[CLASS_WB]),
+      .head_o          (head[CLASS_WB]),
+      .head_line_next_o(head_line_next[CLASS_WB]),
+      .full_o          (fifo_full[CLASS_WB])
   );
 
   // CREDIT RETURN
@@ -163,19 +166,38 @@ module wf_req_ingress
 
   // RECOVERY TURN
   // A line from the RAS queue is looked up in the cycle after it is seen with a free recovery
-  // tracker, on the CAM port of the WB class, so the port select comes from a flop. Turns
-  // alternate with request cycles, so neither waits long for the other.
+  // tracker, on the CAM port of the WB class. Turns alternate with request cycles, so neither
+  // waits long for the other.
+  logic rcv_turn_d;
   logic rcv_turn_q;
   logic rcv_cycle;
   logic rcv_held;
   logic rcv_admit;
   logic rcv_drop;
 
+  assign rcv_turn_d = init_done_i && rcv_req_valid_i && (|rcv_free_i) && !rcv_turn_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rcv_turn_q <= 1'b0;
     end else begin
-      rcv_turn_q <= init_done_i && rcv_req_valid_i && (|rcv_free_i) && !rcv_turn_q;
+      rcv_turn_q <= rcv_turn_d;
+    end
+  end
+
+  // LOOKUP LINES
+  // The CAM and wait-queue compares read copies of the head lines, loaded a cycle ahead, so
+  // that they start at a flop of their own. The shared port's copy takes the recovery line for
+  // a turn, which cannot change in between, because the RAS queue holds a line that is not
+  // taken. The copies are kept, because synthesis joins equal registers.
+  (* keep *) local_addr_t [CamLookups-1:0] lookup_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CamLookups; c++) begin
+      lookup_q[c] <= head_line_next[c];
+    end
+    if (rcv_turn_d) begin
+      lookup_q[RcvPort] <= rcv_req_addr_i;
     end
   end
 
@@ -212,10 +234,7 @@ module wf_req_ingress
   always_comb begin
     for (int unsigned c = 0; c < CamLookups; c++) begin
       head_line[c]   = line_local(head[c].addr);
-      lookup_line[c] = head_line[c];
-    end
-    if (rcv_turn_q) begin
-      lookup_line[RcvPort] = rcv_req_addr_i;
+      lookup_line[c] = lookup_q[c];
     end
   end
 
@@ -615,6 +634,12 @@ module wf_req_ingress
       a_failed_read_admitted,
       (admit_new || admit_held) && failed_mask_i[admit_req.src] && admit_req.op < REQ_PUTX)
   `WF_ASSERT_NEVER(a_rcv_turn_admit, rcv_turn_q && fifo_pop != '0)
+  `WF_ASSERT_NEVER(a_rcv_lookup,
+                   rcv_turn_q && rcv_req_valid_i && lookup_q[RcvPort] != rcv_req_addr_i)
+  `WF_ASSERT_NEVER(a_read_lookup,
+                   head_valid[CLASS_READ] && lookup_q[CLASS_READ] != head_line[CLASS_READ])
+  `WF_ASSERT_NEVER(a_wb_lookup,
+                   !rcv_turn_q && head_valid[RcvPort] && lookup_q[RcvPort] != head_line[RcvPort])
   `WF_ASSERT_NEVER(a_rcv_ready_unseen, rcv_req_ready_o && !rcv_req_valid_i)
   `WF_ASSERT_NEVER(a_reuse_general, alloc_reuse_o && rel_idx_i >= home_idx_t'(NumGenTrk))
   `WF_ASSERT_NEVER(a_wq_order, wq_remove && (|older_same_line))
