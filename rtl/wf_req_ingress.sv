@@ -346,6 +346,33 @@ module wf_req_ingress
   assign waiter_set = admit_held ? cam_match[class_sel] : '0;
   assign wq_push = admit_held;
 
+  // PUSHED CLASS
+  // Only a held head is pushed, so the holder mask of the tail waiter is taken from the held
+  // heads and the arbiter's order alone. The grant itself waits for the free trackers, which
+  // come late from the tracker table.
+  logic [NumReqClasses-1:0] held_ok;
+  logic [NumReqClasses-1:0] push_class;
+  logic wb_first_q;  // the arbiter takes the WB head first when both request
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumReqClasses; c++) begin
+      held_ok[c] = head_valid[c] && !rcv_turn_q && !head_bad[c] && head_held[c];
+    end
+    push_class = held_ok;
+    if (held_ok == '1) begin
+      push_class[CLASS_READ] = !wb_first_q;
+      push_class[CLASS_WB]   = wb_first_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_first_q <= 1'b0;
+    end else if (admit) begin
+      wb_first_q <= class_gnt[CLASS_READ];
+    end
+  end
+
   // RECOVERY ADMISSION
   // A recovery line held by anyone is dropped, because its holder's own lookup recovers it or
   // its holder's retirement wakes the request that posted it.
@@ -460,7 +487,7 @@ module wf_req_ingress
       .slot_alloc_line_i(alloc_line),
       .push_slots_i     (cam_match),
       .push_lines_i     (head_line),
-      .push_class_i     (class_gnt),
+      .push_class_i     (push_class),
       .rel_idx_i        (rel_idx_i),
       .rel_same_o       (wq_rel_same)
   );
@@ -634,6 +661,7 @@ module wf_req_ingress
       a_failed_read_admitted,
       (admit_new || admit_held) && failed_mask_i[admit_req.src] && admit_req.op < REQ_PUTX)
   `WF_ASSERT_NEVER(a_rcv_turn_admit, rcv_turn_q && fifo_pop != '0)
+  `WF_ASSERT_NEVER(a_push_class, wq_push && push_class != class_gnt)
   `WF_ASSERT_NEVER(a_rcv_lookup,
                    rcv_turn_q && rcv_req_valid_i && lookup_q[RcvPort] != rcv_req_addr_i)
   `WF_ASSERT_NEVER(a_read_lookup,
