@@ -166,7 +166,9 @@ Filter RAMs
 -----------
 
 Every RAM sits behind ``wf_ram_1p`` or ``wf_ram_1r1w``, which tile it onto the ASAP7 fakeram7 and
-fakeregfile macros. Each row is written whole, because the macros have no write mask.
+fakeregfile macros. Each row is written whole, because the macros have no write mask. A one-port
+RAM reads zero in the cycle after a cycle in which it was not read, so the D stage takes the OR of
+the four banks.
 
 .. list-table::
    :header-rows: 1

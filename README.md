@@ -108,12 +108,12 @@ Verilator, and then `make mutants`.
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
 | The same with one injected double-bit filter error per 1,000 requests (tag and state words) | at least 90% of clean | 0.464 against 0.466, 99.6%; 24 errors in the window, one per 966 requests, 8 recoveries | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -134.9 ps | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +14 ps | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | 118,342, 19,112, 27, 52,442 um2 | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.4 ps | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +16 ps | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | 290,570, 38,258, 67, 175,921 um2 | `make synth` |
+| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -207.1 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +17 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 118,494, 19,218, 27, 52,445 um2 | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.0 ps | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +37 ps | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | 286,798, 38,486, 67, 175,689 um2 | `make synth` |
 | Tests | all pass | 139 passed, no known issues, in both simulators, in a clean-clone run of `.ci/run` | `make test`, `make test SIM=verilator` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in about 6 minutes with three jobs on the shared 8-core machine | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
@@ -141,12 +141,14 @@ before any buffering. No layout has been run.
 - The snoop unit and the tracker table are each past the guide of about 600 lines of logic for one
   file and are not split yet.
 - Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
-  buffering, after two attempts on each failing path (best figures: small -26.4 ps, large -273.5
-  ps). The synthesis estimate of the layout meets the clock in both builds. The worst netlist path
-  of both builds now starts at the register that gives the CAM's WB-class port to a recovery
-  lookup, whose select fans out to every CAM compare and into the wait queue, and the layout
-  estimate's latest large-build path runs through the filter's tag RAM row select into the D
-  stage.
+  buffering. The synthesis estimate of the layout meets the clock in both builds, and the filter
+  pipeline meets it on the netlist too. The worst netlist paths now start in the tracker table
+  and end in the wait queue's holder masks. In the small build the pipeline result sets the
+  tracker table's back-invalidation pick and its free-tracker mask in the same cycle, and that
+  mask decides the wait-queue removal. In the large build the tracker table's release index
+  reads the released line out of the CAM, and that line is compared with every waiter. Paths
+  from the tracker table into the snoop unit's timeout counters and into its own replay
+  registers miss by up to 303 ps in the large build.
 - No top-level test builds the full recovery queue of held lines (design review row 31), and the
   DAT-in source check is covered only by its assertion (row 34). The epoch step of a tracker that
   waits for COMP_ACK itself when its COMP_ACK times out is reached by no test.
