@@ -109,7 +109,7 @@ Snoop-filter pipeline (``wf_sf_pipeline``)
 
    An op is not issued to a bank in a cycle when an older op writes it. Ops that read a set
    before an older op to the same set has written it take that op's row from the W stage, or
-   from the row written the cycle before, at C.
+   from the row written the cycle before, at C (``wf_sf_bypass``).
 
 Sharer encoding (``wf_sharer_codec``)
    The small build keeps an exact 16-bit vector. The large build keeps four exact pointers and
@@ -166,7 +166,9 @@ Filter RAMs
 -----------
 
 Every RAM sits behind ``wf_ram_1p`` or ``wf_ram_1r1w``, which tile it onto the ASAP7 fakeram7 and
-fakeregfile macros. Each row is written whole, because the macros have no write mask.
+fakeregfile macros. Each row is written whole, because the macros have no write mask. A one-port
+RAM reads zero in the cycle after a cycle in which it was not read, so the D stage takes the OR of
+the four banks.
 
 .. list-table::
    :header-rows: 1

@@ -29,7 +29,7 @@ UNITS = {
                       "wf_trk_pools", "wf_trk_timeout", "wf_trk_epochs", "wf_trk_release",
                       "wf_trk_read", "wf_trk_wb_rsv", "wf_trk_progress",
                       "wf_trk_replay", "wf_rr_arb"],
-    "sf_pipeline": ["wf_sf_pipeline", "wf_sf_bank", "wf_sf_decode", "wf_sf_decide",
+    "sf_pipeline": ["wf_sf_pipeline", "wf_sf_bank", "wf_sf_bypass", "wf_sf_decode", "wf_sf_decide",
                     "wf_sf_encode", "wf_plru", "wf_secded_enc", "wf_secded_dec"],
     "sharer_codec": ["wf_sharer_codec"],
     "snoop_unit": ["wf_snoop_unit"],
