@@ -1,6 +1,7 @@
 rtl/wf_cfg_large_pkg.sv
 rtl/wf_pkg.sv
 rtl/wf_secded_pkg.sv
+rtl/wf_snp_pkg.sv
 rtl/wf_apb_regs.sv
 rtl/wf_credit_counter.sv
 rtl/wf_cw_table.sv
@@ -29,6 +30,10 @@ rtl/wf_sf_decode.sv
 rtl/wf_sf_encode.sv
 rtl/wf_sf_pipeline.sv
 rtl/wf_sharer_codec.sv
+rtl/wf_snp_issue.sv
+rtl/wf_snp_query.sv
+rtl/wf_snp_rsp_check.sv
+rtl/wf_snp_timeout.sv
 rtl/wf_snoop_unit.sv
 rtl/wf_tracker_table.sv
 rtl/wf_trk_cpl.sv

@@ -30,7 +30,7 @@ UNITS = {
     "sf_pipeline": ["wf_sf_pipeline", "wf_sf_bank", "wf_sf_decode", "wf_sf_decide",
                     "wf_sf_encode", "wf_plru", "wf_secded_enc", "wf_secded_dec"],
     "sharer_codec": ["wf_sharer_codec"],
-    "snoop_unit": ["wf_snoop_unit"],
+    "snoop_unit": ["wf_snoop_unit", "wf_snp_issue", "wf_snp_rsp_check", "wf_snp_timeout", "wf_snp_query"],
     "mem_path": ["wf_mem_path", "wf_mem_read", "wf_dat_out", "wf_wb_buffer", "wf_wb_write"],
     "ras": ["wf_ras", "wf_apb_regs", "wf_err_log", "wf_scrubber", "wf_err_inject"],
 }
