@@ -527,11 +527,15 @@ snoop: FWDED or NODATA from a forward target, ACK for INV, ACK or BINV_DATA for 
 QUERY. This holds also for an agent declared failed after the snoop was sent: a tracker still
 waiting for its answer takes it, so dirty BINV data that arrives late is written normally. Any
 other response, any other response from a failed agent, and a second copy of one response in the
-same cycle are dropped and logged. A COMP_ACK is accepted only for a home index whose epoch matches
-and only from the agent that the completion was sent to. A DAT-in beat is accepted only with the
-current epoch of its home index and only from the agent that index waits for (the PUTX requester
-after WB_GO, or the victim's owner after BINV_DATA). The source check keeps a late COMP_ACK or beat
-of a failed agent from being taken after the 2-bit epoch has wrapped.
+same cycle are dropped and logged. A COMP_ACK is accepted only for a home index whose epoch matches,
+only from the agent that the completion was sent to, and only while that index waits for a
+COMP_ACK. A tracker or completion-wait entry waits for one from the DAT, COMP or COMP_UPG that
+needs it until the first COMP_ACK is taken or the wait times out. Any other COMP_ACK, such as a
+second COMP_ACK of one completion or one sent after a DAT with error, WB_GO, WB_STALE or WB_ERR, is
+dropped and logged as an RSP_DROP error and changes nothing at the home. A DAT-in beat is accepted
+only with the current epoch of its home index and only from the agent that index waits for (the
+PUTX requester after WB_GO, or the victim's owner after BINV_DATA). The source check keeps a late
+COMP_ACK or beat of a failed agent from being taken after the 2-bit epoch has wrapped.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The
