@@ -28,6 +28,7 @@ module wf_cw_table
     output logic        [NumCw-1:0]          rel_fast_o,
     output logic        [NumCw-1:0]          set_rel_o,
     output logic        [NumCw-1:0]          svc_req_o,
+    output logic        [NumCw-1:0]          ack_wait_o,
     output agent_t      [NumCw-1:0]          agent_o,
     output local_addr_t [NumCw-1:0]          addr_o
 );
@@ -61,6 +62,7 @@ module wf_cw_table
       rel_req_o[c] = state_q[c] == CW_RELEASE && holder_waiter_i[c] && !rel_sel_q[c];
       set_rel_o[c] = rel_fast_o[c] || rel_present_i[c];
       svc_req_o[c] = state_q[c] == CW_WAIT && age_q[c] == AgeExpire && !comp_ack_i[c];
+      ack_wait_o[c] = state_q[c] == CW_WAIT;
 
       state_d[c] = state_q[c];
       rel_sel_d[c] = rel_sel_q[c] || rel_load_i[c];

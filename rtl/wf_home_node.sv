@@ -149,6 +149,7 @@ module wf_home_node
   trk_mask_t                             snp_hold;
   logic          [NumHomeIdx-1:0][EpochW-1:0] epochs;
   agent_t        [NumHomeIdx-1:0]             expect_agents;
+  logic          [NumHomeIdx-1:0]             ack_wait;
   trk_mask_t                             owner_fwded;
   trk_mask_t                             owner_nodata;
   trk_mask_t                             binv_dirty;
@@ -286,6 +287,7 @@ module wf_home_node
     .res_i             (res),
     .epochs_o          (epochs),
     .agents_o          (expect_agents),
+    .ack_wait_o        (ack_wait),
     .snp_hold_o        (snp_hold),
     .owner_fwded_i     (owner_fwded),
     .owner_nodata_i    (owner_nodata),
@@ -384,6 +386,7 @@ module wf_home_node
     .snp_hold_i        (snp_hold),
     .epochs_i          (epochs),
     .agents_i          (expect_agents),
+    .ack_wait_i        (ack_wait),
     .failed_mask_i     (failed_mask),
     .timeout_cycles_i  (snoop_timeout_cycles),
     .owner_fwded_o     (owner_fwded),

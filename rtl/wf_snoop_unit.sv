@@ -29,6 +29,7 @@ module wf_snoop_unit
     input trk_mask_t                                snp_hold_i,
     input logic        [NumHomeIdx-1:0][EpochW-1:0] epochs_i,
     input agent_t      [NumHomeIdx-1:0]             agents_i,
+    input logic        [NumHomeIdx-1:0]             ack_wait_i,
     input agent_mask_t                              failed_mask_i,
     input logic        [          15:0]             timeout_cycles_i,
 
@@ -193,6 +194,7 @@ module wf_snoop_unit
       .rsp_in_i      (rsp_in_i),
       .epochs_i      (epochs_i),
       .agents_i      (agents_i),
+      .ack_wait_i    (ack_wait_i),
       .kind_i        (kind_q),
       .fwd_todo_i    (fwd_todo_q),
       .mask_todo_i   (mask_todo_q),

@@ -17,6 +17,7 @@ module wf_snp_rsp_check
     // HOME INDEX AND JOB STATE
     input logic        [NumHomeIdx-1:0][EpochW-1:0] epochs_i,
     input agent_t      [NumHomeIdx-1:0]             agents_i,
+    input logic        [NumHomeIdx-1:0]             ack_wait_i,
     input job_kind_e   [    NumTrk-1:0]             kind_i,
     input trk_mask_t                                fwd_todo_i,
     input trk_mask_t                                mask_todo_i,
@@ -53,15 +54,17 @@ module wf_snp_rsp_check
   end
 
   // RESPONSE CHECK
-  logic [RspInLanes-1:0] lane_ack;  // COMP_ACK with a current epoch from the completed agent
+  logic [RspInLanes-1:0] lane_ack;  // COMP_ACK that its home index waits for
   logic [RspInLanes-1:0] lane_ok;  // snoop response accepted
   logic [RspInLanes-1:0] lane_drop;
   trk_t [RspInLanes-1:0] lane_trk;
+  logic [RspInLanes-1:0] lane_ack_unwanted;  // current epoch and agent, but no wait for it
 
   always_comb begin
-    lane_ack  = '0;
-    lane_ok   = '0;
+    lane_ack = '0;
+    lane_ok = '0;
     lane_drop = '0;
+    lane_ack_unwanted = '0;
     for (int unsigned l = 0; l < RspInLanes; l++) begin
       home_idx_t idx;
       trk_t      trk;
@@ -69,6 +72,7 @@ module wf_snp_rsp_check
       logic      idx_valid;
       logic      epoch_ok;
       logic      ack_src_ok;
+      logic      ack_wanted;
       logic      fwd_target;
       logic      sent;
       logic      op_ok;
@@ -80,6 +84,7 @@ module wf_snp_rsp_check
       idx_valid = (idx < home_idx_t'(NumHomeIdx));
       epoch_ok = idx_valid && (epochs_i[idx_valid?idx : '0] == lane_q[l].htag.epoch);
       ack_src_ok = agents_i[idx_valid?idx : '0] == src;
+      ack_wanted = ack_wait_i[idx_valid?idx : '0];
       fwd_target = fwd_valid_i[trk] && (fwd_agent_i[trk] == src);
       sent = fwd_target ? !fwd_todo_i[trk] : !mask_todo_i[trk];
       case (kind_i[trk])
@@ -100,8 +105,9 @@ module wf_snp_rsp_check
       end
       if (lane_valid_q[l]) begin
         if (lane_q[l].op == RSP_COMP_ACK) begin
-          lane_ack[l]  = epoch_ok && ack_src_ok;
+          lane_ack[l] = epoch_ok && ack_src_ok && ack_wanted;
           lane_drop[l] = !lane_ack[l];
+          lane_ack_unwanted[l] = epoch_ok && ack_src_ok && !ack_wanted;
         end else begin
           lane_ok[l] = (idx < home_idx_t'(NumTrk)) && epoch_ok && pending_i[trk][src] && sent &&
               op_ok && !duplicate;
@@ -126,6 +132,9 @@ module wf_snp_rsp_check
                      lane_ack[l] && (agents_i[lane_q[l].htag.idx] != lane_q[l].src))
     `WF_ASSERT_NEVER(AckOldEpoch_A,
                      lane_ack[l] && (epochs_i[lane_q[l].htag.idx] != lane_q[l].htag.epoch))
+    `WF_ASSERT_NEVER(AckNotWaited_A, lane_ack[l] && !ack_wait_i[lane_q[l].htag.idx])
+    `WF_ASSERT_IMPLIES(AckUnwantedDropped_A, lane_ack_unwanted[l], lane_drop[l])
+    `WF_COVER(AckUnwantedDrop_C, lane_ack_unwanted[l])
   end
 
 endmodule

@@ -44,6 +44,7 @@ module wf_tracker_table
     input  sf_result_t                                 res_i,
     output logic          [NumHomeIdx-1:0][EpochW-1:0] epochs_o,
     output agent_t        [NumHomeIdx-1:0]             agents_o,
+    output logic          [NumHomeIdx-1:0]             ack_wait_o,
     // snoop unit
     output trk_mask_t                                  snp_hold_o,
     input  trk_mask_t                                  owner_fwded_i,
@@ -338,6 +339,7 @@ module wf_tracker_table
   logic [NumCw-1:0] cw_rel_fast;
   logic [NumCw-1:0] cw_set_rel;
   logic [NumCw-1:0] cw_svc_req;
+  logic [NumCw-1:0] cw_ack_wait;
   agent_t [NumCw-1:0] cw_agent;
   local_addr_t [NumCw-1:0] cw_addr;
 
@@ -362,9 +364,12 @@ module wf_tracker_table
       .rel_fast_o     (cw_rel_fast),
       .set_rel_o      (cw_set_rel),
       .svc_req_o      (cw_svc_req),
+      .ack_wait_o     (cw_ack_wait),
       .agent_o        (cw_agent),
       .addr_o         (cw_addr)
   );
+
+  assign ack_wait_o = {cw_ack_wait, ack_wait};
 
   // POOLS
   // The BINV spill candidate is the highest free general tracker, while ingress takes the
