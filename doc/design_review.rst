@@ -318,3 +318,14 @@ Findings
      - specification gap
      - Each is now stated in the interface specification.
      - ``top_lost_count``, ``top_lost_reuse``, ``top_all_lost``; pipeline unit tests
+   * - 38
+     - A COMP_ACK that its home index does not wait for, such as a second COMP_ACK of one
+       completion or one sent after a DAT with error, carries the current epoch and comes from
+       the expected agent. It is taken without being logged. A tracker that takes such a
+       COMP_ACK before its own DAT has gone out (a late copy whose 2-bit epoch has wrapped)
+       releases the line as soon as the DAT leaves, before the requester has installed it.
+     - data corruption
+     - The snoop unit takes a COMP_ACK only while its tracker or completion-wait entry waits for
+       one, and drops and logs any other as RSP_DROP.
+     - ``top_cack_unexpected`` (not written yet); cover point ``AckUnwantedDrop_C`` of
+       ``wf_snp_rsp_check``
