@@ -15,6 +15,9 @@ module wf_cw_table
     input  logic        [      1:0][CwW-1:0] fill_cw_i,
     input  agent_t      [      1:0]          fill_agent_i,
     input  local_addr_t [      1:0]          fill_addr_i,
+    // tracker of the DAT allocated on port 1, and the trackers whose last beat left
+    input  trk_t                             dout_trk_i,
+    input  trk_mask_t                        dout_done_i,
     // acknowledge and release
     input  logic        [NumCw-1:0]          comp_ack_i,
     input  logic        [NumCw-1:0]          holder_waiter_i,
@@ -48,6 +51,10 @@ module wf_cw_table
   logic [NumCw-1:0] rel_sel_d;
   logic [NumCw-1:0][AgeW-1:0] age_q;
   logic [NumCw-1:0][AgeW-1:0] age_d;
+  logic [NumCw-1:0] dat_q;  // DAT beats still to leave, the wait has not started
+  logic [NumCw-1:0] dat_d;
+  trk_t [NumCw-1:0] dat_trk_q;
+  logic [NumCw-1:0] waiting;
   agent_t [NumCw-1:0] agent_q;
   local_addr_t [NumCw-1:0] addr_q;
   logic [NumCw-1:0] alloc_hit;
@@ -57,12 +64,17 @@ module wf_cw_table
       alloc_hit[c] = (alloc_valid_i[0] && alloc_cw_i[0] == CwW'(c)) ||
           (alloc_valid_i[1] && alloc_cw_i[1] == CwW'(c));
 
+      waiting[c] = state_q[c] == CW_WAIT && !dat_q[c];
+
       free_o[c] = state_q[c] == CW_FREE;
       rel_fast_o[c] = state_q[c] == CW_RELEASE && !holder_waiter_i[c] && !rel_sel_q[c];
       rel_req_o[c] = state_q[c] == CW_RELEASE && holder_waiter_i[c] && !rel_sel_q[c];
       set_rel_o[c] = rel_fast_o[c] || rel_present_i[c];
-      svc_req_o[c] = state_q[c] == CW_WAIT && age_q[c] == AgeExpire && !comp_ack_i[c];
-      ack_wait_o[c] = state_q[c] == CW_WAIT;
+      svc_req_o[c] = waiting[c] && age_q[c] == AgeExpire && !comp_ack_i[c];
+
+      // The wait closes at expiry and on the first COMP_ACK taken, so a COMP_ACK checked in
+      // either cycle is dropped and never meets the timeout service of its own wait.
+      ack_wait_o[c] = waiting[c] && age_q[c] != AgeExpire && !comp_ack_i[c];
 
       state_d[c] = state_q[c];
       rel_sel_d[c] = rel_sel_q[c] || rel_load_i[c];
@@ -85,8 +97,14 @@ module wf_cw_table
         rel_sel_d[c] = 1'b0;
       end
 
+      // A DAT can wait for DAT-out credits, so its COMP_ACK wait starts after the last beat.
+      dat_d[c] = dat_q[c] && !dout_done_i[dat_trk_q[c]];
+      if (alloc_hit[c]) begin
+        dat_d[c] = alloc_valid_i[1] && alloc_cw_i[1] == CwW'(c);
+      end
+
       age_d[c] = age_q[c];
-      if (state_q[c] != CW_WAIT || !timeout_en_i) begin
+      if (!waiting[c] || !timeout_en_i) begin
         age_d[c] = '0;
       end else if (tick_i && age_q[c] != AgeExpire) begin
         age_d[c] = age_q[c] + 1'b1;
@@ -99,10 +117,12 @@ module wf_cw_table
       state_q   <= {NumCw{CW_FREE}};
       rel_sel_q <= '0;
       age_q     <= '0;
+      dat_q     <= '0;
     end else begin
       state_q   <= state_d;
       rel_sel_q <= rel_sel_d;
       age_q     <= age_d;
+      dat_q     <= dat_d;
     end
   end
 
@@ -112,6 +132,9 @@ module wf_cw_table
         agent_q[fill_cw_i[k]] <= fill_agent_i[k];
         addr_q[fill_cw_i[k]]  <= fill_addr_i[k];
       end
+    end
+    if (alloc_valid_i[1]) begin
+      dat_trk_q[alloc_cw_i[1]] <= dout_trk_i;
     end
   end
 
@@ -125,9 +148,10 @@ module wf_cw_table
   `WF_ASSERT(a_fill1, alloc_valid_i[1] |=> fill_valid_i[1] && fill_cw_i[1] == $past(alloc_cw_i[1]))
   `WF_ASSERT_NEVER(a_present_not_release, (rel_present_i & ~rel_sel_q) != '0)
 
-  // An accepted COMP_ACK can cross the timeout of its wait by one cycle and is then ignored.
   for (genvar c = 0; c < NumCw; c++) begin : g_ack_check
-    `WF_ASSERT(a_ack_expected, comp_ack_i[c] |-> state_q[c] == CW_WAIT || $past(svc_load_i[c]))
+    `WF_ASSERT_NEVER(a_ack_unexpected, comp_ack_i[c] && !waiting[c])
+    `WF_ASSERT_NEVER(a_ack_and_expiry, comp_ack_i[c] && svc_load_i[c])
+    `WF_ASSERT_NEVER(a_expiry_before_dat, svc_req_o[c] && dat_q[c])
   end
 
 endmodule

@@ -77,6 +77,7 @@ module wf_snp_rsp_check
       logic      sent;
       logic      op_ok;
       logic      duplicate;
+      logic      ack_twice;
       idx = lane_q[l].htag.idx;
       src = lane_q[l].src;
       trk = trk_t'(idx);
@@ -98,14 +99,18 @@ module wf_snp_rsp_check
         default: op_ok = 1'b0;
       endcase
       duplicate = 1'b0;
+      ack_twice = 1'b0;
       for (int unsigned k = 0; k < l; k++) begin
         if (lane_ok[k] && (lane_trk[k] == trk) && (lane_q[k].src == src)) begin
           duplicate = 1'b1;
         end
+        if (lane_ack[k] && (lane_q[k].htag.idx == idx)) begin
+          ack_twice = 1'b1;
+        end
       end
       if (lane_valid_q[l]) begin
         if (lane_q[l].op == RSP_COMP_ACK) begin
-          lane_ack[l] = epoch_ok && ack_src_ok && ack_wanted;
+          lane_ack[l] = epoch_ok && ack_src_ok && ack_wanted && !ack_twice;
           lane_drop[l] = !lane_ack[l];
           lane_ack_unwanted[l] = epoch_ok && ack_src_ok && !ack_wanted;
         end else begin

@@ -317,6 +317,8 @@ module wf_tracker_table
       .fill_cw_i      (cw_fill_idx),
       .fill_agent_i   (cw_fill_agent),
       .fill_addr_i    (cw_fill_addr),
+      .dout_trk_i     (move_trk_o[1]),
+      .dout_done_i    (dout_done_i),
       .comp_ack_i     (comp_ack_i[NumHomeIdx-1:NumTrk]),
       .holder_waiter_i(holder_waiter_i[NumHomeIdx-1:NumTrk]),
       .rel_load_i     (rel_load[NumHomeIdx-1:NumTrk]),
@@ -468,7 +470,6 @@ module wf_tracker_table
       .binv_alloc_i  (res_binv_dec),
       .cw_alloc_i    (cw_alloc),
       .cw_alloc_idx_i(cw_alloc_idx),
-      .ack_wait_i    (ack_wait),
       .svc_load_i    (svc_load),
       .epochs_o      (epochs)
   );

@@ -168,6 +168,7 @@ module wf_trk_entry
   logic owner_lost;
   logic snp_to_seen;
   logic fresh;
+  logic expired;
 
   assign res_hit = res_valid_i && res_i.trk == trk_t'(Idx) &&
       (res_i.kind == OP_REQ || res_i.kind == OP_REBUILD);
@@ -233,7 +234,8 @@ module wf_trk_entry
       .snp_hold_o    (snp_hold_o),
       .svc_req_o     (svc_req_o),
       .svc_poison_o  (svc_poison_o),
-      .svc_err_o     (svc_err_o)
+      .svc_err_o     (svc_err_o),
+      .expired_o     (expired)
   );
 
   // RELEASE AND STATUS
@@ -247,7 +249,9 @@ module wf_trk_entry
   assign busy_binv_o = binv_q && phase_q != PH_IDLE;
   assign binv_need_o = binv_need_q;
   assign wait_binv_o = phase_q == PH_WAIT_BINV;
-  assign ack_wait_o = phase_q == PH_WAIT_ACK;
+  // The wait closes at expiry and on the first COMP_ACK taken, so a COMP_ACK checked in either
+  // cycle is dropped and never meets the timeout service of its own wait.
+  assign ack_wait_o = phase_q == PH_WAIT_ACK && !expired && !comp_ack_i;
   assign parked_o = parked_q;
   assign rpl_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && !rebuild_q && !late_race_i;
   assign rebuild_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && rebuild_q;
@@ -612,6 +616,8 @@ module wf_trk_entry
       issue_hit_i && phase_q != PH_ENTRANCE && phase_q != PH_RPL_READY && !(phase_q == PH_WAIT_VICTIM && parked_q))
   `WF_ASSERT_NEVER(a_rel_present_idle, rel_present_i && phase_q != PH_RELEASE)
   `WF_ASSERT_NEVER(a_dout_done_unsent, dout_done_i && !sent_q)
+  `WF_ASSERT_NEVER(a_ack_unexpected, comp_ack_i && phase_q != PH_WAIT_ACK)
+  `WF_ASSERT_NEVER(a_ack_and_expiry, comp_ack_i && svc_load_i)
   `WF_ASSERT_KNOWN(a_phase_known, phase_q)
   `WF_ASSERT_NEVER(a_late_race_phase,
                    late_race_i && phase_q != PH_ENTRANCE && phase_q != PH_RPL_READY)

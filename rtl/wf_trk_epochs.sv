@@ -11,7 +11,6 @@ module wf_trk_epochs
     input  trk_mask_t                              binv_alloc_i,
     input  logic      [           1:0]             cw_alloc_i,
     input  logic      [           1:0][   CwW-1:0] cw_alloc_idx_i,
-    input  trk_mask_t                              ack_wait_i,
     input  logic      [NumHomeIdx-1:0]             svc_load_i,
     output logic      [NumHomeIdx-1:0][EpochW-1:0] epochs_o
 );
@@ -21,19 +20,17 @@ module wf_trk_epochs
   endfunction
 
   // EPOCHS
-  // A COMP_ACK wait that times out also moves its epoch on, because the entry may stay free
-  // and the failed agent's late COMP_ACK must then be dropped.
+  // Every expired wait moves its epoch on, COMP_ACK and DAT-in alike, because the index may
+  // stay free or be reused at once, and a late COMP_ACK or beat of the failed agent must then
+  // be dropped.
   logic [NumHomeIdx-1:0][EpochW-1:0] epoch_q;
-  logic [NumHomeIdx-1:0] ack_expire;
-
-  assign ack_expire = svc_load_i & {{NumCw{1'b1}}, ack_wait_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_q <= '0;
     end else begin
       for (int unsigned i = 0; i < NumHomeIdx; i++) begin
-        if (ack_expire[i]) begin
+        if (svc_load_i[i]) begin
           epoch_q[i] <= epoch_q[i] + 1'b1;
         end
       end
@@ -53,7 +50,9 @@ module wf_trk_epochs
   assign epochs_o = epoch_q;
 
   // ASSERTIONS
-  `WF_ASSERT_NEVER(a_ack_expire_alloc,
-                   (ack_expire[NumTrk-1:0] & (alloc_hit_i | binv_alloc_i)) != '0)
+  `WF_ASSERT_NEVER(a_expire_alloc, (svc_load_i[NumTrk-1:0] & (alloc_hit_i | binv_alloc_i)) != '0)
+  for (genvar i = 0; i < NumHomeIdx; i++) begin : g_expire_check
+    `WF_ASSERT(a_expire_advances, svc_load_i[i] |=> epoch_q[i] == $past(epoch_q[i]) + 1'b1)
+  end
 
 endmodule

@@ -57,7 +57,8 @@ module wf_trk_progress
     output logic        snp_hold_o,
     output logic        svc_req_o,
     output logic        svc_poison_o,
-    output logic        svc_err_o
+    output logic        svc_err_o,
+    output logic        expired_o
 );
 
   localparam int unsigned AgeW = 3;
@@ -172,6 +173,7 @@ module wf_trk_progress
   assign running = wait_ack_i || (wbgo_wait && !wbd_q) || (binv_data_wait && !wbd_q);
   assign expired = age_q == AgeExpire;
   assign svc_err_o = running && expired;
+  assign expired_o = expired;
   assign svc_poison_o = (running && expired && active_i) || binv_poison_want || rcv_poison_want;
   assign svc_req_o = (running && expired && !wbd_seen_o && !ack_seen_o) || binv_poison_want ||
       rcv_poison_want;

@@ -46,8 +46,8 @@ module wf_tb_race_cover
     input req_flit_t     [    WaitDepth-1:0]          wq_req_i,
     input set_t          [    WaitDepth-1:0]          wq_set_i,
     input logic          [    WaitDepth-1:0]          wq_way_valid_i,
-    // COMP_ACK waits and epochs of the tracker table
-    input trk_mask_t                                  ack_wait_i,
+    // expired COMP_ACK waits and epochs of the tracker table
+    input trk_mask_t                                  ack_expired_i,
     input logic          [   NumHomeIdx-1:0]          svc_load_i,
     input epoch_t        [   NumHomeIdx-1:0]          epochs_i
 );
@@ -475,7 +475,7 @@ module wf_tb_race_cover
       res_valid_q  <= res_valid_i;
       res_set_q    <= res_i.set;
       write_q      <= sf_write_i && res_valid_i;
-      ack_expire_q <= ack_wait_i & svc_load_i[NumTrk-1:0];
+      ack_expire_q <= ack_expired_i & svc_load_i[NumTrk-1:0];
       ack_epoch_q  <= epochs_i[NumTrk-1:0];
     end else begin
       // The counters survive a reset in mid-test, the model of the home does not.
@@ -555,7 +555,8 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .res_i            (res),
     .sf_write_i       (sf_write),
     // The only references below the home node's own signals: the class FIFO and wait-queue
-    // ports inside ingress, and the epoch unit of the tracker table.
+    // ports inside ingress, and the timeout flags and epoch unit of the tracker table. An expired
+    // wait that poisons nothing is a COMP_ACK wait.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
@@ -563,7 +564,7 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .wq_req_i         (u_req_ingress.u_wait_queue.req_o),
     .wq_set_i         (u_req_ingress.u_wait_queue.set_o),
     .wq_way_valid_i   (u_req_ingress.u_wait_queue.way_valid_o),
-    .ack_wait_i       (u_tracker_table.u_epochs.ack_wait_i),
+    .ack_expired_i    (u_tracker_table.svc_err & ~u_tracker_table.svc_poison),
     .svc_load_i       (u_tracker_table.u_epochs.svc_load_i),
     .epochs_i         (u_tracker_table.u_epochs.epochs_o)
 );
