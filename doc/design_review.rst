@@ -6,7 +6,8 @@ the requirements and the plan. Each worked concrete cases through it step by ste
 only faults that a failing case shows. A second review of the plan later added six cases, and the
 protocol models added their own. The recovery rules were then amended (lost-line count, LOST reuse,
 recovery trackers, failed-owner rules) and reviewed twice in the same way, once as a plan (rows 27
-to 30) and once as the specification that the RTL implements (rows 31 to 37). This table keeps
+to 30) and once as the specification that the RTL implements (rows 31 to 37). The COMP_ACK and DAT-in
+acceptance rules were reviewed once more as specification after they changed (rows 39 to 43). This table keeps
 every finding with its fix and the test or run that covers it. A finding whose test is not written
 yet says so.
 
@@ -329,3 +330,66 @@ Findings
        one, and drops and logs any other as RSP_DROP.
      - ``top_cack_unexpected`` (not written yet); cover point ``AckUnwantedDrop_C`` of
        ``wf_snp_rsp_check``
+   * - 39
+     - SNP_TIMEOUT 64, and the fabric gives no DAT-out credit for 80 cycles between the two beats
+       of a DAT that completes into a completion-wait entry. The entry's wait started when the
+       DAT was handed to DAT out, so it expired before the requester could acknowledge, and the
+       requester was declared failed. A COMP_ACK checked in the cycle its wait was served as
+       expired was neither taken nor logged, and one of two COMP_ACKs in consecutive cycles was
+       dropped without a log.
+     - false failure
+     - A completion-wait entry starts its wait and timer only when the last DAT beat has left.
+       The wait of a tracker or entry closes at expiry and on the first COMP_ACK taken, so exactly
+       one of the two happens and every other COMP_ACK is logged as RSP_DROP. The specification
+       gives the start points and the rule in the expiry cycle.
+     - ``top_timeout_comp_ack``, ``top_random_bp_1``, ``top_large_random_bp``; assertions
+       ``a_ack_and_expiry`` and ``a_expiry_before_dat``. A DAT held past the bound by DAT-out
+       credits has no test yet.
+   * - 40
+     - Agent A is declared failed by one expired COMP_ACK wait while other trackers and
+       completion-wait entries wait for its COMP_ACK. The specification said both that such a
+       wait takes it and that any response of a failed agent is dropped.
+     - specification gap
+     - None in the RTL. Only the expired wait is released and moves its epoch on, and the other
+       waits keep accepting A's COMP_ACK and expire on their own timers, which neither corrupts
+       data nor hangs. A completion of a request that had its tracker before A failed needs a
+       COMP_ACK, and a read refused after the failure gets the error DAT without one. The
+       specification now says this and checks no failed mask for COMP_ACK or snoop answers.
+     - ``top_timeout_comp_ack``, ``top_fail_random``, ``top_failed_requester``
+   * - 41
+     - After the 2-bit epoch of an index wraps to a new wait for the same agent, a late COMP_ACK
+       of that agent passes the index, epoch, source and wait checks, so the specification's
+       promise that the source check drops it, and that a second COMP_ACK is always dropped, was
+       not true. The htag of an error DAT was not given.
+     - specification gap
+     - None in the RTL. The drop rule is now exactly the four checks. A late or repeated COMP_ACK
+       can end only a wait of its own sender, and a correct agent's COMP_ACK is late only after
+       the agent was declared failed, whose lines are then served as those of a failed owner. The
+       error DAT carries the tracker's index and the epoch of its allocation.
+     - ``top_comp_ack_wrap`` (wrap to another agent); a wrap to the same agent has no test yet
+   * - 42
+     - A's PUTX for X gets WB_GO with epoch 1 and its data is late. The wait expires, X is
+       written poisoned and the tracker retires still at epoch 1. After three allocations the
+       tracker sends WB_GO for A's PUTX of Y with epoch 1, and A's late beats of X are written
+       as Y, unpoisoned.
+     - data corruption
+     - Every expired wait now moves its epoch on, writeback-data waits after WB_GO or BINV_DATA
+       included, and so do the poisoned writes of a BINV or recovery (assertion
+       ``a_expire_advances``). This removes one epoch step from the aliasing window, not the
+       window: a beat held in the fabric until the tracker has been allocated three more times
+       and waits again for the same agent's data is still taken. Closing it needs a wider epoch
+       in the flits, a protocol change that is left to the integrator. The DAT-in check still
+       races the expiry service by one cycle. A beat taken as its wait is served then meets the
+       poisoned write (assertion ``PoisonAndData_A``), or is written while A is declared failed.
+       This is not fixed yet.
+     - ``top_timeout_wb_data``, ``top_timeout_binv``, ``top_putx_crossing``; the case itself has no
+       test yet
+   * - 43
+     - The slice is reset while a COMP_ACK or DAT-in beat is held in the fabric, which delivers it
+       after the initialization sweep. Every epoch restarts at 0, so the flit can match a new wait
+       and a beat is written as another line's data.
+     - specification gap
+     - None in the RTL. The specification now requires the fabric's RSP-in and DAT-in paths to be
+       reset with the slice or drained before ``rst_ni`` is released, and gives the epoch reset
+       value of 0.
+     - no test yet

@@ -18,6 +18,12 @@ data still queued in the controller for an ARID of the old epoch would otherwise
 request of the same tracker, and a write burst cut after its first W beat would take its second
 beat from the next write.
 
+Every epoch is 0 after reset, and the home matches a COMP_ACK, snoop answer or DAT-in beat only by
+its htag and source. The fabric's RSP-in and DAT-in paths must therefore be reset together with the
+slice, or drained before ``rst_ni`` is released. A flit of the old epoch delivered after the sweep
+could otherwise be taken by a new wait of the same index, and a writeback beat would then be
+written as another line's data.
+
 While ``rst_ni`` is low, and during the initialization sweep after it, the slice:
 
 * drives no valid on SNP, RSP out, DAT out, AR, AW and W,
@@ -186,12 +192,19 @@ Every flit is a packed structure, listed from its most significant field. Field 
      - 0 I, 1 S, 2 E, 3 M
 
 The home tag (``htag``) names a tracker (index 0 to 63 / 31) or a completion-wait entry (64 to 79 /
-32 to 39) with a two-bit epoch that advances each time the entry is allocated, and again when its
-wait for COMP_ACK times out. The home puts it on every SNP, COMP, COMP_UPG, WB_GO and DAT out, and
-agents return it unchanged on every response, COMP_ACK and DAT-in beat. The SNP ``dest`` field has
+32 to 39) with a two-bit epoch. The epoch advances each time the entry is allocated, and again each
+time the home stops waiting on the entry without an answer:
+
+* a wait for COMP_ACK, or for writeback data after WB_GO or BINV_DATA, expires,
+* a BINV whose owner timed out or had already failed writes its line poisoned,
+* a recovery that found no owner while an agent is failed writes its line poisoned.
+
+The home puts the htag on every SNP, COMP, COMP_UPG, WB_GO and DAT out, and agents return it
+unchanged on every response, COMP_ACK and DAT-in beat. The SNP ``dest`` field has
 one bit per agent, and the fabric delivers a copy of the flit to every agent whose bit is set.
-``req_agent`` and ``req_txn`` name the requester that a forwarded owner sends its data to. DAT
-beats carry ``beat`` 0 and then 1; the first holds bytes 0 to 31 of the line.
+``req_agent`` and ``req_txn`` name the requester that a forwarded owner sends its data to. Both
+beats of a DAT carry the same htag, with ``beat`` 0 and then 1. The first holds bytes 0 to 31 of the
+line.
 
 Credits and flow control
 ------------------------
@@ -496,9 +509,9 @@ or recovery read stale memory for a line it held dirty. A requester waiting on a
 owner gets memory data marked poisoned. When a BINV to an owner times out, a QUERY times out with no
 QRY_M, QRY_O or QRY_E answer, or the data after WB_GO never comes within the bound, the home writes
 the line to memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a
-completion is bounded in the same way: an agent that does not acknowledge is declared failed and its
-completion-wait entries are released. It stays listed as the owner of any line it was granted, so
-the failed-owner rules below cover that line.
+completion is bounded in the same way: an agent that does not acknowledge is declared failed, and the
+tracker or completion-wait entry that waited is released with its epoch advanced. The agent stays
+listed as the owner of any line it was granted, so the failed-owner rules below cover that line.
 
 Failed agents. A read-class request (GETS, GETX, UPG) from a failed agent gets the error completion
 of a misrouted read (DAT with error, poison and grant I) and is logged as a REQ error, because the
@@ -521,26 +534,72 @@ is the owner, and is sent nothing:
 A snoop whose destinations have all failed before it leaves is not sent, and a failed forward
 target or BINV owner then counts as timed out at once.
 
-Dropped responses. A response is accepted only from an agent that a snoop of that tracker has
+Dropped responses. A snoop answer is accepted only from an agent that a snoop of that tracker has
 been sent to and that has not answered yet, with the current epoch and an opcode that fits the
 snoop: FWDED or NODATA from a forward target, ACK for INV, ACK or BINV_DATA for BINV, QRY_* for
-QUERY. This holds also for an agent declared failed after the snoop was sent: a tracker still
-waiting for its answer takes it, so dirty BINV data that arrives late is written normally. Any
-other response, any other response from a failed agent, and a second copy of one response in the
-same cycle are dropped and logged. A COMP_ACK is accepted only for a home index whose epoch matches,
-only from the agent that the completion was sent to, and only while that index waits for a
-COMP_ACK. A tracker or completion-wait entry waits for one from the DAT, COMP or COMP_UPG that
-needs it until the first COMP_ACK is taken or the wait times out. Any other COMP_ACK, such as a
-second COMP_ACK of one completion or one sent after a DAT with error, WB_GO, WB_STALE or WB_ERR, is
-dropped and logged as an RSP_DROP error and changes nothing at the home. A DAT-in beat is accepted
-only with the current epoch of its home index and only from the agent that index waits for (the
-PUTX requester after WB_GO, or the victim's owner after BINV_DATA). The source check keeps a late
-COMP_ACK or beat of a failed agent from being taken after the 2-bit epoch has wrapped.
+QUERY. The failed-agent mask is not part of the check, so a tracker still waiting for the answer of
+an agent declared failed after the snoop was sent takes it, and dirty BINV data that arrives late
+is written normally. Any other snoop answer, and a second copy of one answer in the same cycle, is
+dropped and logged as an RSP_DROP error.
+
+A COMP_ACK is accepted when exactly these four checks pass:
+
+* its htag index names a tracker or completion-wait entry,
+* its htag epoch is the current epoch of that index,
+* its source is the agent that the completion was sent to,
+* the index waits for a COMP_ACK.
+
+Any other COMP_ACK is dropped, logged as an RSP_DROP error and changes nothing at the home. This
+covers a second COMP_ACK of one completion, also in the same cycle, and one sent after a DAT with
+error, WB_GO, WB_STALE or WB_ERR, because none of these start a wait. The failed-agent mask is not
+checked here either.
+
+COMP_ACK waits. A tracker or completion-wait entry waits for a COMP_ACK after a DAT without error, a
+COMP or a COMP_UPG. The wait and its timer start when the COMP or COMP_UPG flit, or the second DAT
+beat, has left the home, so DAT-out credits that the fabric holds back never count against the
+requester. The wait ends when the first COMP_ACK is accepted or when its timer expires, never both.
+A COMP_ACK is checked one cycle after it arrives on RSP in. One checked before the expiry ends the
+wait, and the expiry is not served. From the cycle of the expiry on, a COMP_ACK for that wait is
+dropped and logged, and the expiry is served when the timeout service reaches it (one expired wait
+per cycle): the timeout is logged, the agent is declared failed, the entry's epoch advances and the
+line is released.
+
+Only the wait that expired is released. Other trackers and completion-wait entries that wait for a
+COMP_ACK of the same agent keep their epochs and still accept its COMP_ACK, and each that gets none
+expires on its own timer and logs its own timeout. A request of the agent that already had a
+tracker when the agent failed is completed normally, and its DAT, COMP or COMP_UPG needs a COMP_ACK
+under the same bound. A read-class request from an agent that has already failed gets the error DAT
+instead, which needs no COMP_ACK. The error DAT of a misrouted or refused read carries the htag of
+the tracker allocated for the request, with the epoch that the allocation gave it. No wait follows
+it, so a COMP_ACK returned for it is dropped.
+
+The four checks cannot tell a COMP_ACK apart from a late one with the same htag. A COMP_ACK held in
+the fabric past the expiry of its wait, or a second COMP_ACK from a faulty agent, passes them if
+its index has since moved on by four epoch steps (three allocations after an expiry) and waits
+again for a COMP_ACK of the same agent. It then ends that newer wait early, and the agent's own
+COMP_ACK for it is dropped later. Only a wait of the agent that sent it can end this way. For a
+correct agent the COMP_ACK can only be late, and the agent was then declared failed at the expiry.
+This is harmless to the other agents, because a failed agent is left out of every snoop and counts
+as timed out wherever it is the owner, so a later request on the line gets memory data, marked
+poisoned where the failed agent may have held it dirty. A faulty agent that repeats a COMP_ACK is
+not protected against, as it could equally acknowledge a completion early.
+
+DAT-in beats. A DAT-in beat is accepted only while its tracker holds a writeback reservation, with
+the current epoch of that tracker, and only from the agent that the tracker waits for (the PUTX
+requester after WB_GO, or the victim's owner after BINV_DATA). The reservation is made before the
+WB_GO or BINV leaves and ends when both beats are in, when the wait expires or when the BINV
+needs no data. Any other beat is dropped and logged
+as a DAT_DROP error. Because the epoch advances when a writeback-data wait expires, a late beat is
+dropped when its tracker is reused at once. It is taken as the data of another line only if it
+stays in the fabric until the tracker has been allocated three more times and waits again for
+writeback data from the same agent, which has failed at the expiry but whose PUTX is still served.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The
-waits for writeback data after WB_GO or BINV_DATA and for COMP_ACK count in quarters of the bound
-and expire between one and 1.25 times the bound. A bound of 0 disables every timeout.
+wait for writeback data starts when WB_GO has left the home, or when the BINV_DATA answer has been
+taken and every other answer to the BINV is in. The waits for writeback data and for COMP_ACK count
+in quarters of the bound and expire between one and 1.25 times the bound after they start. A bound
+of 0 disables every timeout.
 
 Filter errors. A single-bit error is corrected, written back corrected and counted. Each set has a
 parity word beside its tag words. It holds the XOR of the tag word (valid, lost and tag) of every
