@@ -267,8 +267,9 @@ Findings
      - Every request waiting for a way is also woken whenever a line leaves the queue, taken or
        dropped, so a refused post is always made again once the queue has room.
      - recovery unit bench ``trk_rcv_small`` and ``trk_rcv_large`` (wake on a dropped line);
-       ``make model`` (pipeline model, stuck run, and a fault run without the wake that deadlocks).
-       No top-level test builds the full queue of held lines.
+       ``make model`` (pipeline model, stuck run, and a fault run without the wake that deadlocks);
+       ``top_rcv_queue_held`` builds the full queue of held lines at the top level, but the refused
+       post is not visible at the ports or registers and has no race counter yet.
    * - 32
      - A recovery tracker recovers a line whose failed agent held it in M. Every other agent
        answers I and the way is invalidated, so a later GETS reads stale memory without poison.
@@ -291,7 +292,8 @@ Findings
        agent. The ack releases the line early and a later forward finds no data.
      - data corruption
      - A COMP_ACK or DAT-in beat is accepted only from the agent that its home index waits for.
-     - ``top_comp_ack_wrap``; the DAT-in check only by its assertion in every test
+     - ``top_comp_ack_wrap``; ``top_dat_in_wrong_agent`` and ``top_large_dat_in_wrong_agent``
+       for the DAT-in check
    * - 35
      - A QUERY times out on a silent agent while another agent answered E. The line is written
        poisoned although the clean E copy equals memory, and a later read returns poison.

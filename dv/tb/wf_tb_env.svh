@@ -47,7 +47,9 @@ class wf_tb_env;
     CMD_EXPECT_MEM_CLEAN,
     CMD_WRITE_ORDER,
     CMD_RESET,
-    CMD_INJ_PERIOD_CHECK
+    CMD_INJ_PERIOD_CHECK,
+    CMD_HOOK,
+    CMD_HOOK_CHECK
   } cmd_e;
 
   // Fields of CMD_SCAN_EXPECT
@@ -87,6 +89,16 @@ class wf_tb_env;
     logic [3:0]  strb;
     bit          err;
   } cmd_t;
+
+  // Hooks of CMD_HOOK, each fired once by the next matching flit of the agent
+  typedef enum int {
+    HK_DAT_ON_WB_GO,  // DAT-in beats of another agent on the home index of a WB_GO
+    HK_ACK_AFTER_ACK,  // a second COMP_ACK after the agent's own
+    HK_ACK_AFTER_ERROR,  // a COMP_ACK after an error completion
+    HK_NOTE_DAT  // notes the home tag of the next DAT out
+  } hook_e;
+
+  localparam longint unsigned ForgedToken = 64'hBAD0_F00D_0000_0001;
 
   // Fields of CMD_AGENT
   typedef enum int {
@@ -211,6 +223,15 @@ class wf_tb_env;
   line_addr_t first_req_line;
   int unsigned inj_reqs;
   int unsigned inj_queries;
+
+  // HOOK
+  bit          hook_armed;
+  bit          hook_fired;
+  hook_e       hook_kind;
+  int          hook_agent;
+  int          hook_other;  // source of forged DAT-in beats
+  home_tag_t   hook_htag;
+  logic [31:0] hook_src;  // CAP_SRC of the hook's flit: home index and agent
 
   // RANDOM RUNS WITH DAMAGE, A FAILING AGENT AND THE THROUGHPUT TARGETS
   typedef enum int {
@@ -361,6 +382,8 @@ class wf_tb_env;
     inj_armed = 0;
     inj_reqs = 0;
     inj_queries = 0;
+    hook_armed = 0;
+    hook_fired = 0;
     now = 0;
     test_ok = build_random(test) || build(test);
   endfunction
@@ -622,6 +645,16 @@ class wf_tb_env;
     return int'(local_set(line_local(line)));
   endfunction
 
+  // Arm a hook on the next flit of agent; other is the source of forged DAT-in beats.
+  function void hook(hook_e kind, int agent, int other = 0);
+    cmd(CMD_HOOK, agent, int'(kind), '0, other);
+  endfunction
+
+  // Expect a capture block's CAP_SRC to name the home index and agent of the hook's flit.
+  function void expect_hook_src(int cls);
+    apb_cmd(CMD_APB_EXPECT, reg_cap(cls, 1), '0, 32'h0000_7F3F, '1, 0, 1);
+  endfunction
+
 
   // TESTS
   // A test is looked up in each area, and the directed ones end with the register checks.
@@ -789,6 +822,8 @@ class wf_tb_env;
           if (c.kind == CMD_APB_MIN && c.value == 1) c.data = tput_window_lines / 1000;
           // value 2: one injection per PERIOD cycles of the last window
           if (c.kind == CMD_APB_MIN && c.value == 2) c.data = cfg.tput_window / cfg.inj_period;
+          // value 1: the home index and agent of the hook's flit
+          if (c.kind == CMD_APB_EXPECT && c.value == 1) c.data = hook_src;
           if (c.kind == CMD_APB_MIN && apb.rdata < c.data)
             tb_error(now, $sformatf(
                      "register %h reads %0d, expected at least %0d", c.addr, apb.rdata, c.data));
@@ -958,6 +993,20 @@ class wf_tb_env;
           return;
         end
         CMD_INJ_PERIOD_CHECK: inj_period_check();
+        CMD_HOOK: begin
+          hook_armed = 1;
+          hook_fired = 0;
+          hook_kind  = hook_e'(c.op);
+          hook_agent = c.agent;
+          hook_other = c.value;
+        end
+        CMD_HOOK_CHECK: begin
+          // value 1: the hook's home tag must be a tracker's own
+          if (!hook_fired) tb_error(now, $sformatf("hook %s never fired", hook_kind.name()));
+          else if (c.value[0])
+            check(int'(hook_htag.idx) < NumTrk, $sformatf(
+                  "completion sent with home index %0d, a tracker's own", hook_htag.idx));
+        end
         CMD_LATENCY_AR: check_latency("filter miss to ARVALID", mon.last_req_ar);
         CMD_LATENCY_SNP: check_latency("filter hit to SNP", mon.last_req_snp);
         CMD_REGS: begin
@@ -1034,6 +1083,76 @@ class wf_tb_env;
     end
   endfunction
 
+  // HOOKS
+  function void watch_hook(const ref dut_out_t o);
+    home_tag_t    htag;
+    int           agent;
+    bit           fire;
+    rsp_in_flit_t ack;
+    dat_in_flit_t beat;
+    line_data_t   data;
+    if (!hook_armed) return;
+    fire  = 0;
+    agent = hook_agent;
+    case (hook_kind)
+      HK_DAT_ON_WB_GO:
+      if (o.rsp_out_valid && o.rsp_out.op == RSPO_WB_GO && int'(o.rsp_out.dest) == hook_agent) begin
+        fire  = 1;
+        htag  = o.rsp_out.htag;
+        agent = hook_other;
+        data  = line_data(ForgedToken);
+        for (int b = 0; b < 2; b++) begin
+          beat.src        = agent_t'(hook_other);
+          beat.htag       = htag;
+          beat.beat       = 1'(b);
+          beat.poison     = 1'b0;
+          beat.data_valid = 1'b1;
+          beat.data       = data[b*DataW+:DataW];
+          fabric.forge_dat(beat, 0);
+        end
+      end
+      HK_ACK_AFTER_ACK:
+      for (int l = 0; l < RspInLanes; l++)
+      if (!fire && drv.rsp_in_valid[l] && !fabric.rsp_forged[l] &&
+          drv.rsp_in[l].op == RSP_COMP_ACK && int'(drv.rsp_in[l].src) == hook_agent) begin
+        fire = 1;
+        htag = drv.rsp_in[l].htag;
+      end
+      HK_ACK_AFTER_ERROR:
+      if (o.dat_out_valid && o.dat_out.error && o.dat_out.beat &&
+          int'(o.dat_out.dest) == hook_agent) begin
+        fire = 1;
+        htag = o.dat_out.htag;
+      end
+      default:
+      if (o.dat_out_valid && o.dat_out.beat && int'(o.dat_out.dest) == hook_agent) begin
+        fire = 1;
+        htag = o.dat_out.htag;
+      end
+    endcase
+    if (!fire) return;
+
+    // A forged COMP_ACK reaches the home four cycles after the flit that fired the hook.
+    if (hook_kind inside {HK_ACK_AFTER_ACK, HK_ACK_AFTER_ERROR}) begin
+      ack.op   = RSP_COMP_ACK;
+      ack.src  = agent_t'(hook_agent);
+      ack.htag = htag;
+      fabric.forge_rsp(ack, 4);
+    end
+    hook_armed = 0;
+    hook_fired = 1;
+    hook_htag  = htag;
+    hook_src   = (32'(htag.idx) << 8) | 32'(agent);
+    notes.push_back($sformatf(
+                    "hook %s of agent %0d fired at cycle %0d, home index %0d epoch %0d",
+                    hook_kind.name(),
+                    hook_agent,
+                    now,
+                    htag.idx,
+                    htag.epoch
+                    ));
+  endfunction
+
   // ONE CLOCK
   function void step(const ref dut_out_t o);
     dut_in_t n;
@@ -1067,8 +1186,9 @@ class wf_tb_env;
     outputs_busy = o.snp_valid || o.rsp_out_valid || o.dat_out_valid || o.arvalid || o.awvalid ||
         o.wvalid;
     mon.outputs(o);
-    mon.inputs(drv);
+    mon.inputs(drv, fabric.rsp_forged, fabric.dat_forged);
     watch_recovery(o);
+    watch_hook(o);
     fabric.from_home(o);
     mem.sample(o, drv);
     apb.sample(o);

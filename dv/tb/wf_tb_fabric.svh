@@ -8,11 +8,13 @@ class wf_tb_fabric;
   typedef struct {
     longint       due;
     rsp_in_flit_t flit;
+    bit           forged;
   } rsp_in_item_t;
 
   typedef struct {
     longint       due;
     dat_in_flit_t flit;
+    bit           forged;
   } dat_in_item_t;
 
   typedef struct {
@@ -71,6 +73,11 @@ class wf_tb_fabric;
   longint        first_credit_cycle;
   int unsigned   snp_after_fail;  // SNP flits checked against the failed-agent mask
 
+  // FORGED FLITS
+  // Flits that no agent sent, so the model never sees them. The flags follow the last drive.
+  logic [RspInLanes-1:0] rsp_forged;
+  bit                    dat_forged;
+
   function new(wf_tb_cfg cfg, wf_tb_rand rng);
     this.cfg = cfg;
     this.rng = rng;
@@ -101,6 +108,8 @@ class wf_tb_fabric;
     started = 0;
     first_credit_cycle = -1;
     snp_after_fail = 0;
+    rsp_forged = '0;
+    dat_forged = 0;
   endfunction
 
   function longint due(bit urgent = 0);
@@ -132,10 +141,20 @@ class wf_tb_fabric;
         urgent = ag.req_urgent_q.pop_front();
         req_q.push_back('{due: due(urgent), flit: ag.req_q.pop_front()});
       end
-      while (ag.rsp_q.size() != 0) rsp_in_q.push_back('{due: due(), flit: ag.rsp_q.pop_front()});
-      while (ag.dat_q.size() != 0) dat_in_q.push_back('{due: due(), flit: ag.dat_q.pop_front()});
+      while (ag.rsp_q.size() != 0)
+        rsp_in_q.push_back('{due: due(), flit: ag.rsp_q.pop_front(), forged: 0});
+      while (ag.dat_q.size() != 0)
+        dat_in_q.push_back('{due: due(), flit: ag.dat_q.pop_front(), forged: 0});
       while (ag.fwd_q.size() != 0) fwd_q.push_back('{due: due(), msg: ag.fwd_q.pop_front()});
     end
+  endfunction
+
+  function void forge_rsp(rsp_in_flit_t f, int unsigned delay);
+    rsp_in_q.push_back('{due: now + delay, flit: f, forged: 1});
+  endfunction
+
+  function void forge_dat(dat_in_flit_t f, int unsigned delay);
+    dat_in_q.push_back('{due: now + delay, flit: f, forged: 1});
   endfunction
 
   // FROM THE HOME
@@ -287,6 +306,7 @@ class wf_tb_fabric;
     end
 
     // one DAT-in beat
+    dat_forged = 0;
     ready.delete();
     if (dat_in_credits > 0) foreach (dat_in_q[k]) if (dat_in_q[k].due <= now) ready.push_back(k);
     if (ready.size() != 0) begin
@@ -296,10 +316,12 @@ class wf_tb_fabric;
       dat_in_credits_seen--;
       i.dat_in_valid = 1'b1;
       i.dat_in = dat_in_q[k].flit;
+      dat_forged = dat_in_q[k].forged;
       dat_in_q.delete(k);
     end
 
     // two RSP-in lanes
+    rsp_forged = '0;
     lanes = 0;
     while (lanes < RspInLanes) begin
       int k;
@@ -309,6 +331,7 @@ class wf_tb_fabric;
       k = ready[pick(ready.size(), cfg.jitter==0)];
       i.rsp_in_valid[lanes] = 1'b1;
       i.rsp_in[lanes] = rsp_in_q[k].flit;
+      rsp_forged[lanes] = rsp_in_q[k].forged;
       rsp_in_q.delete(k);
       lanes++;
     end

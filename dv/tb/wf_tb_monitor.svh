@@ -118,7 +118,8 @@ class wf_tb_monitor;
     end
   endfunction
 
-  function void inputs(const ref dut_in_t i);
+  // Forged flits are left out of the model, which takes every input as an agent's.
+  function void inputs(const ref dut_in_t i, logic [RspInLanes-1:0] rsp_forged, bit dat_forged);
     if (i.req_valid) begin
       last_req = now;
       last_req_ar = -1;
@@ -128,9 +129,9 @@ class wf_tb_monitor;
                    int'(line_slice(i.req.addr) != slice));
     end
     for (int l = 0; l < RspInLanes; l++)
-    if (i.rsp_in_valid[l])
+    if (i.rsp_in_valid[l] && !rsp_forged[l])
       ref_port_rsp_in(now, int'(i.rsp_in[l].op), int'(i.rsp_in[l].src), int'(i.rsp_in[l].htag));
-    if (i.dat_in_valid)
+    if (i.dat_in_valid && !dat_forged)
       ref_port_dat_in(now, int'(i.dat_in.src), int'(i.dat_in.htag), int'(i.dat_in.beat),
                       int'(i.dat_in.poison), int'(i.dat_in.data_valid), longint'(beat_token(
                       i.dat_in.data, i.dat_in.beat)));

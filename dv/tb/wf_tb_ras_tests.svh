@@ -13,7 +13,7 @@ function bit wf_tb_env::build_ras(string test);
   case (test)
     // TIMEOUTS
     "timeout_fwd", "timeout_inv", "timeout_binv", "timeout_query", "timeout_wb_data",
-    "timeout_comp_ack": begin
+    "timeout_comp_ack", "timeout_comp_ack_own": begin
       int d;
       d = 9;
       apb_w(RegSnpTimeout, 32'd200);
@@ -52,6 +52,19 @@ function bit wf_tb_env::build_ras(string test);
           agent_cfg(d, AG_MUTE_WB, 1);
           req(d, REQ_PUTX, line);
         end
+        "timeout_comp_ack_own": begin
+          // Every completion-wait entry waits for a COMP_ACK 150 cycles late, within the bound,
+          // so the completion to d goes out with its tracker's own home tag.
+          for (int k = 0; k < NumCw; k++) begin
+            agent_cfg((d + 1 + k) % NumAgents, AG_ACK_DELAY, 150);
+            cmd(CMD_REQ, (d + 1 + k) % NumAgents, int'(REQ_GETS), ln(3500 + k, 56 + k), 0);
+          end
+          wait_cycles(20);
+          agent_cfg(d, AG_MUTE_ACK, 1);
+          hook(HK_NOTE_DAT, d);
+          req(d, REQ_GETS, line);
+          cmd(CMD_HOOK_CHECK, 0, 0, '0, 1);
+        end
         default: begin
           agent_cfg(d, AG_MUTE_ACK, 1);
           req(d, REQ_GETS, line);
@@ -84,7 +97,7 @@ function bit wf_tb_env::build_ras(string test);
           quiet_point();
           cmd(CMD_EXPECT_POISON, y, 0, '0, 3);
         end
-        "timeout_wb_data", "timeout_comp_ack": begin
+        "timeout_wb_data", "timeout_comp_ack", "timeout_comp_ack_own": begin
           req(y, REQ_GETS, line, 0);
           cmd(CMD_EXPECT_POISON, y, 0, line, 1);
         end
@@ -109,6 +122,8 @@ function bit wf_tb_env::build_ras(string test);
           expected_errors |= 1 << ClsRspDrop;
         end
       endcase
+      // the late COMP_ACK carries the home tag of d's own tracker
+      if (test == "timeout_comp_ack_own") expect_hook_src(ClsRspDrop);
       expected_errors |= 1 << ClsTimeout;
       cmd(CMD_DBG_CHECK);
     end
@@ -808,6 +823,114 @@ function bit wf_tb_env::build_ras(string test);
       scan_expect(SC_LINE_STATE, 2, second, x);
       expect_ue_count(2);
       expect_row("gets_em_x", 2);
+      expected_errors = 1 << ClsSfUe;
+      cmd(CMD_DBG_CHECK);
+    end
+
+    // UNEXPECTED COMP_ACK AND DAT IN
+    "cack_unexpected": begin
+      // A second COMP_ACK after the one that closed a read, then a COMP_ACK after an error
+      // completion. Both carry the epoch and agent of their completion.
+      int a;
+      a = 3;
+      hook(HK_ACK_AFTER_ACK, a);
+      req(a, REQ_GETS, line);
+      cmd(CMD_HOOK_CHECK);
+      apb_expect(reg_count(ClsRspDrop), 1);
+      expect_hook_src(ClsRspDrop);
+      apb_w(RegErrStatus, 32'(1) << ClsRspDrop);
+      req(x, REQ_GETX, line);
+      hook(HK_ACK_AFTER_ERROR, a);
+      req(a, REQ_GETS, bad, 0);
+      cmd(CMD_HOOK_CHECK);
+      apb_expect(reg_count(ClsRspDrop), 2);
+      expect_hook_src(ClsRspDrop);
+      req(y, REQ_GETS, line);
+      apb_expect(reg_count(ClsRspDrop), 2);
+      expect_row("gets_miss");
+      expect_row("getx_em_x");
+      expect_row("err_read");
+      expect_row("gets_em_x");
+      expected_errors = (1 << ClsReq) | (1 << ClsRspDrop);
+      cmd(CMD_DBG_CHECK);
+    end
+    "dat_in_wrong_agent": begin
+      // Agent y sends two DAT-in beats with another line's data on the home index that waits for
+      // the writeback of x. They reach the home about ten cycles before the beats of x.
+      req(x, REQ_GETX, line);
+      hook(HK_DAT_ON_WB_GO, x, y);
+      req(x, REQ_PUTX, line);
+      cmd(CMD_HOOK_CHECK);
+      cmd(CMD_EXPECT_MEM_CLEAN, 0, 0, line);
+      req(r, REQ_GETS, line, 0);
+      cmd(CMD_EXPECT_POISON, r, 0, line, 0);
+      apb_expect(reg_count(ClsDatDrop), 2);
+      expect_hook_src(ClsDatDrop);
+      apb_expect(reg_count(ClsRspDrop), 0);
+      expect_row("putx_em_r");
+      expect_row("gets_miss");
+      expected_errors = 1 << ClsDatDrop;
+      cmd(CMD_DBG_CHECK);
+    end
+
+    // RECOVERY QUEUE FULL OF HELD LINES
+    "rcv_queue_held": begin
+      // Agent 4 answers QUERY 150 cycles late. The scrubber posts the UNKNOWN line of set 0, which
+      // the recovery tracker takes, and then those of sets 20 to 25, which fill the queue of four
+      // while the tracker waits. Requests then hold every posted line, waiting for the QUERY
+      // context, and a miss in a set whose ways are all UNKNOWN and unheld has its post refused.
+      // The queued lines are dropped as held, and each drop must wake the miss.
+      int         full;
+      line_addr_t posted[7];
+      line_addr_t miss;
+      full = 200;
+      miss = ln(3690, full);
+      for (int k = 0; k < 7; k++) posted[k] = ln(3700 + k, k == 0 ? 0 : 19 + k);
+      for (int k = 0; k < SfWays; k++) begin
+        inject(1, 1);
+        req(1 + k % (NumAgents - 1), REQ_GETS, ln(3600 + k, full), 0);
+        poll(RegInjCount, '1, k + 1, 300);
+        cmd(CMD_UNKNOWN, 0, 0, ln(3600 + k, full));
+        if (k % 2 == 0) cmd(CMD_DROP, 1 + k % (NumAgents - 1), 0, ln(3600 + k, full));
+      end
+      foreach (posted[k]) begin
+        inject(1, 1);
+        req(1 + k, REQ_GETS, posted[k], 0);
+        poll(RegInjCount, '1, SfWays + k + 1, 300);
+        cmd(CMD_UNKNOWN, 0, 0, posted[k]);
+      end
+      scan(ln(3600, full));
+      scan_expect(SC_UNKNOWN_WAYS, SfWays);
+      apb_expect(RegScrubStatus, 0);
+
+      // scrub from set 0 until the tracker's QUERY is out and set 25 is passed
+      agent_cfg(4, AG_SNP_DELAY, 150);
+      script[$].line = 8'h10;
+      apb_w(RegScrubInterval, 1);
+      wait_query(posted[0], 1, 100);
+      wait_cycles(40);
+      apb_w(RegScrubInterval, 0);
+      apb_cmd(CMD_APB_MIN, RegScrubStatus, 26);
+      cmd(CMD_NOTE_REG);
+      script[$].addr = RegScrubStatus;
+      apb_expect(RegScrubStatus, 0, 32'hFFFF_FF80);
+
+      // hold every posted line, then the miss
+      for (int k = 1; k < 7; k++) cmd(CMD_REQ, 8 + k, int'(REQ_GETS), posted[k], 0);
+      cmd(CMD_REQ, 0, int'(REQ_GETS), miss, 0);
+      quiet_point();
+
+      expect_query(QM_RECOVERY, 1, posted[0]);
+      for (int k = 1; k < 7; k++) begin
+        expect_query(QM_REQUEST, 1, posted[k]);
+        expect_query(QM_RECOVERY, 0, posted[k]);
+      end
+      expect_query(QM_REQUEST, 0, miss);
+      scan(miss);
+      scan_expect(SC_UNKNOWN_WAYS, SfWays - 1);
+      scan_expect(SC_LINE_STATE, 1, miss, 0);
+      apb_expect(RegScrubPasses, 0);
+      apb_expect(RegScrubStatus, 0, 32'hFFFF_FF80);
       expected_errors = 1 << ClsSfUe;
       cmd(CMD_DBG_CHECK);
     end

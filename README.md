@@ -147,11 +147,17 @@ before any buffering. No layout has been run.
   lookup, whose select fans out to every CAM compare and into the wait queue, and the layout
   estimate's latest large-build path runs through the filter's tag RAM row select into the D
   stage.
-- No top-level test builds the full recovery queue of held lines (design review row 31), and the
-  DAT-in source check is covered only by its assertion (row 34). The epoch step of a tracker that
-  waits for COMP_ACK itself when its COMP_ACK times out is reached by no test.
+- `top_rcv_queue_held` builds the recovery queue of held lines of design review row 31 and
+  shows that the refused request completes, but nothing at the ports or registers shows the queue
+  full when the post is refused. The test only sets up the order that makes it full (the scrubber
+  posts six UNKNOWN lines while the recovery tracker's QUERY is open), and a race counter has yet
+  to show the refused post.
+- `top_timeout_comp_ack_own` and `top_large_timeout_comp_ack_own` (a tracker that waits for its
+  own COMP_ACK and times out) name the race counter `cack_epoch_step`, which is not in the
+  testbench yet, so both fail on the unknown counter.
 - A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
   error completion, which needs none) is taken without a log entry, because the snoop unit does not
-  check that the index is waiting for it.
+  check that the index is waiting for it. `top_cack_unexpected` and `top_large_cack_unexpected`
+  fail on it, and the completion-wait table's assertion `a_ack_expected` fires on the duplicate.
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
