@@ -157,7 +157,8 @@ $(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
 perf:
 	@$(MAKE) --no-print-directory test TEST_LISTS=dv/perf.txt KNOWN_ISSUES=/dev/null; \
 	status=$$?; \
-	grep -h -E 'latency|throughput' $(SIM_DIR)/logs/perf_*.log | grep -v -E '^(PASS|FAIL)'; \
+	grep -h -E 'latency|throughput|filter bits|injections in the window' $(SIM_DIR)/logs/perf_*.log | \
+	  grep -v -E '^(PASS|FAIL)'; \
 	exit $$status
 
 # MUTANTS

@@ -308,10 +308,10 @@ Findings
      - performance
      - None. The count is the plan's way to keep lost tags from stopping allocation, and a sticky
        maximum is its safe answer to a lost parity word. The error-rate figure is measured with
-       tag-word and state-word errors, as the plan's budget assumes, and the README lists the
-       limitation.
-     - ``perf_large_err_rate`` (tag and state words); ``top_dmg_random_*`` (all words, coherence
-       only)
+       errors drawn over the tag, state and parity words by their share of the filter's bits, and
+       the README lists the limitation.
+     - ``perf_large_err_rate`` (tag, state and parity words); ``top_dmg_random_*`` (all words,
+       coherence only)
    * - 37
      - Gaps in the specification: the number of QUERY contexts and the wait for one, the name of
        the timeout register, whether a held LOST way takes a rebuilt line and where the count

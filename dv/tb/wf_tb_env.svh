@@ -293,6 +293,17 @@ class wf_tb_env;
   logic [31:0] inj_seen;
   bit          inj_poll_pending = 0;
 
+  // Filter bits per set of the tag, state and parity words with their check bits. The error-rate
+  // run draws the word of each injection in proportion, from a generator of its own so that the
+  // traffic of both windows comes from the same sequence.
+  localparam int unsigned WordBits[3] = '{
+      SfWays * (TagWordW + TagCheckW),
+      SfWays * (StateWordW + StateCheckW),
+      ParityWordW + ParityCheckW
+  };
+  wf_tb_rand   word_rng;
+  int unsigned window_words[3];  // injections of the window with errors by word
+
   // TEST AREAS
   extern function bit build_directed(string test);
   extern function bit build_ras(string test);
@@ -332,6 +343,7 @@ class wf_tb_env;
   extern function bit step_fill();
   extern function bit step_window(int unsigned length, bit with_errors);
   extern function bit step_tput_report(bit with_errors);
+  extern function int unsigned draw_word();
 
   function new();
     string test;

@@ -89,6 +89,7 @@ function bit wf_tb_env::build_random(string test);
       random_cmd(RS_FAIL_REPORT);
     end
     "err_target": begin
+      word_rng = new(cfg.seed ^ 64'h57F0_AD5E_ED00_0003);
       lines.build(rng, 1, cfg.num_sets);
       random_cmd(RS_FILL);
       random_cmd(RS_WINDOW, cfg.tput_window, 0);
@@ -592,7 +593,9 @@ endfunction
 
 // A window counts completed lines, back-invalidations and allocations, and reads INJ_COUNT,
 // RCV_COUNT and ERR_COUNT[SF_UE] at both ends. With errors, one double-bit error is armed per
-// PERIOD filter writes, and the word changes between state and tag after every injection.
+// PERIOD filter writes, and the word of the next one is drawn after every injection. WORD is
+// taken when the unit raises a request, PERIOD writes after the last injection, so the poll every
+// 64 cycles changes it in time.
 function bit wf_tb_env::step_window(int unsigned length, bit with_errors);
   logic [11:0] regs[3];
   regs = '{RegInjCount, RegRcvCount, reg_count(ClsSfUe)};
@@ -606,7 +609,8 @@ function bit wf_tb_env::step_window(int unsigned length, bit with_errors);
       window_miss = ref_row_count(ref_row_index("gets_miss"));
       window_query = mon.query_count;
       window_requests.push_back(total_issued());
-      inj_word = 1;
+      foreach (window_words[k]) window_words[k] = 0;
+      inj_word = with_errors ? draw_word() : 1;
       step_phase = 1;
       return 0;
     end
@@ -626,8 +630,9 @@ function bit wf_tb_env::step_window(int unsigned length, bit with_errors);
         if (inj_poll_pending && apb.idle()) begin
           inj_poll_pending = 0;
           if (apb.results[int'(RegInjCount)] != inj_seen) begin
+            window_words[inj_word] += apb.results[int'(RegInjCount)] - inj_seen;
             inj_seen = apb.results[int'(RegInjCount)];
-            inj_word = inj_word == 1 ? 0 : 1;
+            inj_word = draw_word();
             apb.write(RegInjCtrl, (32'(cfg.inj_period) << InjPeriodShift) | InjRepeat |
                       InjDouble | InjArm | inj_word);
           end
@@ -658,7 +663,10 @@ function bit wf_tb_env::step_window(int unsigned length, bit with_errors);
       real rate;
       if (!apb.idle()) return 0;
       foreach (regs[k]) window_end_regs[k] = apb.results[int'(regs[k])];
-      if (with_errors) apb.write(RegInjCtrl, 0);
+      if (with_errors) begin
+        apb.write(RegInjCtrl, 0);
+        window_words[inj_word] += window_end_regs[0] - inj_seen;
+      end
       rate = real'(window_lines) / real'(length);
       tput_rates.push_back(rate);
       window_injections.push_back(window_end_regs[0] - window_start_regs[0]);
@@ -737,8 +745,31 @@ function bit wf_tb_env::step_tput_report(bit with_errors);
              ));
   if (window_injections[0] != 0)
     tb_error(now, $sformatf("%0d injections in the clean window", window_injections[0]));
+  notes.push_back($sformatf(
+                  "filter bits per set with check bits: tag words %0d (%0.1f%%), state words %0d (%0.1f%%), parity word %0d (%0.1f%%)",
+                  WordBits[0],
+                  100.0 * WordBits[0] / (WordBits[0] + WordBits[1] + WordBits[2]),
+                  WordBits[1],
+                  100.0 * WordBits[1] / (WordBits[0] + WordBits[1] + WordBits[2]),
+                  WordBits[2],
+                  100.0 * WordBits[2] / (WordBits[0] + WordBits[1] + WordBits[2])
+                  ));
+  notes.push_back($sformatf(
+                  "injections in the window with errors: %0d tag words, %0d state words, %0d parity words; %0d uncorrectable errors, %0d recoveries",
+                  window_words[0],
+                  window_words[1],
+                  window_words[2],
+                  window_ue[1],
+                  window_recoveries[1]
+                  ));
+  if (window_words[0] + window_words[1] + window_words[2] != window_injections[1])
+    tb_error(now, $sformatf(
+             "%0d injections counted by word, INJ_COUNT shows %0d",
+             window_words[0] + window_words[1] + window_words[2],
+             window_injections[1]
+             ));
   if (window_recoveries[1] == 0)
-    tb_error(now, "no recovery ran in the window with errors, so the state-word errors cost nothing");
+    tb_error(now, "no recovery ran in the window with errors, so the damaged words cost nothing");
   if (tput_rates[1] * 100.0 < clean * real'(cfg.min_err_pct))
     tb_error(now, $sformatf(
              "throughput with errors %0.3f is below %0d%% of the clean %0.3f",
@@ -747,4 +778,13 @@ function bit wf_tb_env::step_tput_report(bit with_errors);
              clean
              ));
   return 1;
+endfunction
+
+// Word of the next injection: 0 tag, 1 state, 2 parity, weighted by their bits.
+function int unsigned wf_tb_env::draw_word();
+  int unsigned pick;
+  pick = word_rng.below(WordBits[0] + WordBits[1] + WordBits[2]);
+  if (pick < WordBits[0]) return 0;
+  if (pick < WordBits[0] + WordBits[1]) return 1;
+  return 2;
 endfunction

@@ -107,7 +107,7 @@ Verilator, and then `make mutants`.
 | Unloaded latency, REQ to SNP on a filter hit | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
-| The same with one injected double-bit filter error per 1,000 requests (tag and state words) | at least 90% of clean | 0.464 against 0.466, 99.6%; 24 errors in the window, one per 966 requests, 8 recoveries | `make perf` (`perf_large_err_rate`) |
+| The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
 | Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -134.9 ps | `make synth` |
 | Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +14 ps | `make synth` |
 | Small build: cells, flip-flops, RAM macros, area | | 118,342, 19,112, 27, 52,442 um2 | `make synth` |
@@ -122,19 +122,24 @@ The plain throughput test confines its lines to 128 of the 2,048 sets, so that p
 is full and every allocation evicts after a short warm-up. The all-sets run fills the whole filter
 (32,768 lines, set by set) before it measures 20,000 cycles. The error-rate run fills the filter,
 then measures a clean window and a window with errors of 50,000 cycles each, with the scrubber at
-an interval of 16 cycles (one pass over the sets every 32,768 cycles) in both. All three use the
-fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of the
-netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
+an interval of 16 cycles (one pass over the sets every 32,768 cycles) in both. The word of each
+injection is drawn at random in proportion to the filter's bits per set, check bits included:
+560 in the tag words (43.0%), 704 in the state words (54.0%) and 39 in the parity word (3.0%). The
+run prints these shares, the injections of each word and the recoveries of the window. All three
+use the fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of
+the netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
 before any buffering. No layout has been run.
 
 ## Known issues
 
 - A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
   until that lost line is requested again with holders (a parity-word error for good, because its
-  count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate figure is
-  measured with tag-word and state-word errors, as the budget of the architecture note assumes;
-  with parity-word or paired errors at the same rate the RSP-in lanes would saturate after about
-  95,000 requests (design review row 36).
+  count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate run
+  draws parity words by their 3% share of the bits, so its window of about 23,000 requests holds
+  about one parity-word error and shows almost no cost. The sets in broadcast mode add up over a
+  longer run: at the same rate about 95 sets, which saturate the RSP-in lanes, are reached after
+  about 3 million requests from parity-word errors alone, and after about 95,000 requests if every
+  error hit a parity word or a pair of tag words (design review row 36).
 - In the large build an entry rebuilt by QUERY keeps two sharers exact and goes coarse with three
   or more, where a normal entry keeps four pointers. This is safe (a superset) and stated in the
   interface specification.
