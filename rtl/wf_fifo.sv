@@ -61,8 +61,58 @@ module wf_fifo #(
   end
 
   // ASSERTIONS
+`ifndef FORMAL
   `WF_ASSERT(InStable_A, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i))
+`endif
   `WF_ASSERT(CountRange_A, count_q <= CountW'(Depth))
+  `WF_ASSERT(PtrRange_A, 32'(rd_ptr_q) < Depth && 32'(wr_ptr_q) < Depth)
+  `WF_ASSERT(PtrDistance_A, PtrW'((32'(rd_ptr_q) + 32'(count_q)) % Depth) == wr_ptr_q)
+
+  // ORDER CHECK
+  // One entry at a time is followed from push to pop with the number of entries ahead of it.
+  // It must still be stored and must leave with its own data when none is ahead. Simulation
+  // follows the next entry pushed while idle, and the proof lets the solver pick the entry.
+`ifndef SYNTHESIS
+  logic              watch_pick;
+  logic              watch_q;
+  logic [CountW-1:0] watch_ahead_q;
+  logic [ Width-1:0] watch_data_q;
+  logic [  PtrW-1:0] watch_ptr;
+
+`ifdef FORMAL
+  (* anyseq *) logic watch_choice;
+  assign watch_pick = watch_choice;
+`else
+  assign watch_pick = 1'b1;
+`endif
+
+  assign watch_ptr = PtrW'((32'(rd_ptr_q) + 32'(watch_ahead_q)) % Depth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q       <= 1'b0;
+      watch_ahead_q <= '0;
+      watch_data_q  <= '0;
+    end else if (!watch_q) begin
+      if (push && watch_pick) begin
+        watch_q       <= 1'b1;
+        watch_ahead_q <= count_q - CountW'(pop);
+        watch_data_q  <= in_data_i;
+      end
+    end else if (pop) begin
+      if (watch_ahead_q == '0) begin
+        watch_q <= 1'b0;
+      end else begin
+        watch_ahead_q <= watch_ahead_q - CountW'(1'b1);
+      end
+    end
+  end
+
+  `WF_ASSERT_IMPLIES(WatchStored_A, watch_q,
+                     watch_ahead_q < count_q && mem_q[watch_ptr] == watch_data_q)
+  `WF_ASSERT_IMPLIES(WatchInOrder_A, watch_q && pop && watch_ahead_q == '0,
+                     out_data_o == watch_data_q)
+`endif
   `WF_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
   `WF_ASSERT_KNOWN(OutReadyKnown_A, out_ready_i)
 

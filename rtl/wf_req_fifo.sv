@@ -80,6 +80,54 @@ module wf_req_fifo
   `WF_ASSERT_NEVER(a_overflow, push_i && full_o)
   `WF_ASSERT_NEVER(a_underflow, pop_i && !valid_o)
   `WF_ASSERT(a_count_range, count_q <= CntW'(Depth))
-  `WF_ASSERT(a_head_copy, valid_o |-> head_q == mem_q[rd_ptr_q])
+  `WF_ASSERT_IMPLIES(a_head_copy, valid_o, head_q == mem_q[rd_ptr_q])
+  `WF_ASSERT(a_ptr_range, 32'(rd_ptr_q) < Depth && 32'(wr_ptr_q) < Depth)
+  `WF_ASSERT(a_ptr_distance, PtrW'((32'(rd_ptr_q) + 32'(count_q)) % Depth) == wr_ptr_q)
+
+  // ORDER CHECK
+  // One entry at a time is followed from push to pop with the number of entries ahead of it.
+  // It must still be stored and must leave with its own flit when none is ahead. Simulation
+  // follows the next entry pushed while idle, and the proof lets the solver pick the entry.
+`ifndef SYNTHESIS
+  logic                 watch_pick;
+  logic                 watch_q;
+  logic      [CntW-1:0] watch_ahead_q;
+  req_flit_t            watch_flit_q;
+  logic      [PtrW-1:0] watch_ptr;
+
+`ifdef FORMAL
+  (* anyseq *) logic watch_choice;
+  assign watch_pick = watch_choice;
+`else
+  assign watch_pick = 1'b1;
+`endif
+
+  assign watch_ptr = PtrW'((32'(rd_ptr_q) + 32'(watch_ahead_q)) % Depth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q       <= 1'b0;
+      watch_ahead_q <= '0;
+      watch_flit_q  <= '0;
+    end else if (!watch_q) begin
+      if (push_i && watch_pick) begin
+        watch_q       <= 1'b1;
+        watch_ahead_q <= count_q - CntW'(pop_i);
+        watch_flit_q  <= push_data_i;
+      end
+    end else if (pop_i) begin
+      if (watch_ahead_q == '0) begin
+        watch_q <= 1'b0;
+      end else begin
+        watch_ahead_q <= watch_ahead_q - 1'b1;
+      end
+    end
+  end
+
+  `WF_ASSERT_IMPLIES(a_watch_stored, watch_q,
+                     watch_ahead_q < count_q && mem_q[watch_ptr] == watch_flit_q)
+  `WF_ASSERT_IMPLIES(a_watch_in_order, watch_q && pop_i && watch_ahead_q == '0,
+                     head_o == watch_flit_q)
+`endif
 
 endmodule

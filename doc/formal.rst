@@ -1,0 +1,42 @@
+Formal proofs
+=============
+
+Queues, line ownership, credits, error log and tracker progress
+---------------------------------------------------------------
+
+These proofs cover what random simulation reaches least reliably: order, exclusive ownership of a
+line, entries neither lost nor duplicated, and progress within a bound. Each proof is run by
+SymbiYosys from ``dv/formal/<name>.sby`` on a harness ``dv/formal/<name>_fv.sv`` that sets a small
+size, drives the inputs freely within the rules the rest of the slice keeps, and holds the
+environment's part of the proof. The properties themselves are assertion macros in the modules, so
+every simulation checks them too. The proofs read the RTL with ``FORMAL`` defined, where the macros
+become immediate assertions of the current cycle.
+
+A property about entries that pass through a queue follows one watched entry. The solver chooses
+which entry to watch, so a proof covers every entry, and simulation watches the next entry
+pushed while no other is watched. The watched entry's count of entries ahead of it must stay below
+the queue's count, the entry must stay stored where that count puts it, and it must leave with its
+own contents when nothing is ahead. An entry that left early, never left, left twice or overtook
+another breaks one of these.
+
+A proof in mode prove passes by k-induction at the depth given, so it holds for every reachable
+state at the size of the harness, not only for the first cycles. A bounded proof holds only for
+the stated number of cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 40 10 6 16
+
+   * - Proof
+     - Module
+     - Properties
+     - Mode
+     - Depth
+     - Reason for a bound
+   * - ``fifo``
+     - ``wf_fifo``, ``wf_req_fifo`` at depths 1, 3 and 8
+     - every entry leaves once, in push order, with its own data (``WatchInOrder_A``,
+       ``a_watch_in_order``); count within the depth, pointers consistent with the count
+     - prove
+     - 6
+     - none
