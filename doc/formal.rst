@@ -40,3 +40,11 @@ the stated number of cycles after reset.
      - prove
      - 6
      - none
+   * - ``credit``
+     - ``wf_credit_counter`` at 3 bits with a maximum of 5, and at 2 bits with a maximum of 3
+     - the count never exceeds its maximum (``CreditMax_A``, ``CreditOverflow_A``), never spends
+       below zero, and the credits held by the counter and by a far side that returns only what it
+       holds always add up to the maximum
+     - prove
+     - 20
+     - none

@@ -40,6 +40,7 @@ module wf_credit_counter #(
   // ASSERTIONS
   `WF_ASSERT_NEVER(CreditUnderflow_A, dec_i && (count_q == '0))
   `WF_ASSERT_NEVER(CreditOverflow_A, inc_i && !dec_i && (count_q == Width'(MaxCount)))
+  `WF_ASSERT(CreditMax_A, 32'(count_q) <= MaxCount)
   `WF_ASSERT_KNOWN(CreditCountKnown_A, count_q)
   `WF_ASSERT_NEVER(AvailMatchesCount_A, avail_q != (count_q != '0))
 
