@@ -80,8 +80,15 @@ module wf_fifo #(
   logic [  PtrW-1:0] watch_ptr;
 
 `ifdef FORMAL
+  // The free choice passes a register, so that every read of it sees one value.
   (* anyseq *) logic watch_choice;
-  assign watch_pick = watch_choice;
+  logic watch_choice_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_choice_q <= watch_choice;
+  end
+
+  assign watch_pick = watch_choice_q;
 `else
   assign watch_pick = 1'b1;
 `endif
