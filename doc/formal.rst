@@ -48,3 +48,32 @@ the stated number of cycles after reset.
      - prove
      - 20
      - none
+   * - ``rcv_queue``
+     - ``wf_rcv_queue`` at its depth of 4
+     - a post is merged into a queued copy of its line, kept, or refused only while all four
+       entries are taken and none leaves (``RcvRefusedFull_A``); after a refusal the queue stays
+       full until a line leaves (``RcvFullUntilLeave_A``); a kept line leaves once, at the head,
+       in post order (``RcvWatchInOrder_A``); no line is queued twice
+     - prove
+     - 8
+     - none
+
+What the recovery queue guarantees
+----------------------------------
+
+The queue does not keep every post. A post that finds all four entries taken, with none leaving
+in that cycle, is refused. The proof shows that this is the only way a post is dropped, and that
+a queue that refused a post cannot take a new line before one leaves. A line leaves only through
+``rcv_req_ready_o`` of ingress, which is also ``rcv_leave_i`` of the tracker table, and the
+tracker table wakes every request waiting for a way in the cycle after (``a_rcv_leave_wakes``, a
+simulation assertion outside this proof). A request that was refused is still waiting then, because
+a tracker in the pipeline keeps a set release it sees and a refusal rules out a leave in the same
+cycle, so it replays and posts again. The scrubber posts a refused line again on its next pass.
+We found no sequence in which a post is lost for good. A refused request can be refused again if
+other posts fill the queue first, so the guarantee is a repeated retry, not a bound.
+
+Findings
+--------
+
+- Yosys's ``read_slang`` gives every read of an undriven or ``anyseq`` variable its own free
+  value. The free choice of a watched entry is therefore taken through a register.

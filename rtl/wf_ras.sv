@@ -361,52 +361,17 @@ module wf_ras
   assign failed_mask_o = failed_mask;
 
   // RECOVERY QUEUE
-  // Lines shift towards entry 0, which is the registered head. A post of a line already queued
-  // is merged, and a post that finds every entry taken is not kept, because the scrubber and the
-  // waiting request post the line again.
-  logic        [RcvDepth-1:0] rcv_valid_q;
-  local_addr_t [RcvDepth-1:0] rcv_addr_q;
-  logic                       rcv_pop;
-  logic                       rcv_stall;
-  logic        [RcvDepth-1:0] rcv_match;
-  logic                       rcv_merge;
-  logic        [RcvDepth-1:0] rcv_kept_valid;
-  local_addr_t [RcvDepth-1:0] rcv_kept_addr;
-  logic        [RcvDepth-1:0] rcv_push;
-  logic                       rcv_full;
-
-  assign rcv_pop   = rcv_valid_q[0] && rcv_req_ready_i;
-  assign rcv_stall = rcv_valid_q[0] && !rcv_req_ready_i;
-
-  always_comb begin
-    for (int unsigned e = 0; e < RcvDepth; e++) begin
-      rcv_match[e] = rcv_valid_q[e] && (rcv_addr_q[e] == rcv_post_addr_i);
-    end
-  end
-
-  assign rcv_merge = rcv_match != '0;
-
-  // The post goes into the first entry left free after the pop
-  assign rcv_kept_valid = rcv_pop ? (rcv_valid_q >> 1) : rcv_valid_q;
-  assign rcv_kept_addr = rcv_pop ? (rcv_addr_q >> LocalW) : rcv_addr_q;
-  assign rcv_full = rcv_kept_valid[RcvDepth-1];
-  assign rcv_push = (rcv_post_valid_i && !rcv_merge) ?
-      (~rcv_kept_valid & {rcv_kept_valid[RcvDepth-2:0], 1'b1}) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rcv_valid_q <= '0;
-      rcv_addr_q  <= '0;
-    end else begin
-      rcv_valid_q <= rcv_kept_valid | rcv_push;
-      for (int unsigned e = 0; e < RcvDepth; e++) begin
-        rcv_addr_q[e] <= rcv_push[e] ? rcv_post_addr_i : rcv_kept_addr[e];
-      end
-    end
-  end
-
-  assign rcv_req_valid_o = rcv_valid_q[0];
-  assign rcv_req_addr_o  = rcv_addr_q[0];
+  wf_rcv_queue #(
+    .Depth(RcvDepth)
+  ) u_rcv_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .post_valid_i(rcv_post_valid_i),
+    .post_addr_i (rcv_post_addr_i),
+    .req_valid_o (rcv_req_valid_o),
+    .req_addr_o  (rcv_req_addr_o),
+    .req_ready_i (rcv_req_ready_i)
+  );
 
   // ASSERTIONS
   `WF_ASSERT(MaintHeld_A, maint_valid_o && !maint_ready_i |=> maint_valid_o && $stable(maint_op_o))
@@ -416,21 +381,6 @@ module wf_ras
   `WF_ASSERT(DbgStartWhenIdle_A, dbg_start |-> !dbg_busy_q)
   `WF_ASSERT(IrqFollowsStatus_A, irq_o == $past(|(status & irq_enable)))
   `WF_ASSERT(FailedMaskCoversFailure_A, agent_fail_valid_i |=> failed_mask_o[$past(agent_fail_i)])
-  `WF_ASSERT_NEVER(RcvPopEmpty_A, rcv_req_ready_i && !rcv_req_valid_o)
-  `WF_ASSERT(RcvHeadHeld_A, rcv_stall |=> rcv_req_valid_o && $stable(rcv_req_addr_o))
-  `WF_ASSERT(RcvPacked_A, (rcv_valid_q & (rcv_valid_q + 1'b1)) == '0)
-  `WF_ASSERT(RcvPushOne_A, $onehot0(rcv_push))
-  `WF_ASSERT(RcvPostKept_A, rcv_post_valid_i && !rcv_merge && !rcv_full |-> rcv_push != '0)
-  `WF_COVER(RcvMerge_C, rcv_post_valid_i && rcv_merge)
-  `WF_COVER(RcvFullDrop_C, rcv_post_valid_i && !rcv_merge && rcv_full)
-  for (genvar i = 0; i < RcvDepth; i++) begin : g_rcv_check
-    for (genvar j = i + 1; j < RcvDepth; j++) begin : g_pair
-      `WF_ASSERT_NEVER(RcvNoDuplicate_A,
-                       rcv_valid_q[i] && rcv_valid_q[j] && (rcv_addr_q[i] == rcv_addr_q[j]))
-    end
-  end
-  `WF_ASSERT_KNOWN(RcvPostKnown_A, rcv_post_valid_i)
-  `WF_ASSERT_KNOWN(RcvReadyKnown_A, rcv_req_ready_i)
   `WF_ASSERT_KNOWN(MaintReadyKnown_A, maint_ready_i)
   `WF_ASSERT_KNOWN(DbgValidKnown_A, dbg_valid_i)
   `WF_ASSERT_KNOWN(InitDoneKnown_A, init_done_i)
