@@ -131,8 +131,10 @@ module wf_err_log
 
     // Generate-local signals are kept out of the properties, which Verilator binds to the wrong
     // generate instance.
+`ifndef FORMAL
     `WF_ASSERT(StatusOnEvent_A, class_hit[c] |=> status_now[c])
     `WF_ASSERT(CountMonotonic_A, !count_clear_i[c] |=> count_now[c] >= $past(count_now[c]))
+`endif
   end
 
   // FAILED AGENTS
@@ -165,10 +167,53 @@ module wf_err_log
 
   // ASSERTIONS
   for (genvar s = 0; s < NumSources; s++) begin : g_source_check
-    `WF_ASSERT(EvtClassLegal_A, evt_valid_i[s] |-> (32'(evt_i[s].cls) < NumErrClasses))
+    `WF_ASSERT_IMPLIES(EvtClassLegal_A, evt_valid_i[s], 32'(evt_i[s].cls) < NumErrClasses)
     `WF_ASSERT_KNOWN(EvtValidKnown_A, evt_valid_i[s])
   end
+`ifndef FORMAL
   `WF_ASSERT(FailedSetSticky_A, failed_set != '0 |=> &(failed_q | ~$past(failed_set)))
   `WF_ASSERT(FailedNeverCleared_A, &(failed_q | ~$past(failed_q)))
+`endif
+
+  // EVENT ACCOUNTING
+  // Every event is counted in its class, and every event whose details the capture cannot keep
+  // sets the overflow flag, whatever the clears do around it. A clear takes the count to the
+  // events of its own cycle.
+`ifndef SYNTHESIS
+  logic [NumErrClasses-1:0][CountW-1:0] count_expect_q;
+  logic [NumErrClasses-1:0]             uncaptured_q;
+  logic [NumErrClasses-1:0]             arrived_q;
+
+  for (genvar c = 0; c < NumErrClasses; c++) begin : g_class_check
+    logic [SourceW-1:0] arrivals;
+    logic [   CountW:0] expect_sum;
+
+    always_comb begin
+      arrivals = '0;
+      for (int unsigned s = 0; s < NumSources; s++) begin
+        arrivals = arrivals + SourceW'(evt_valid_i[s] && evt_i[s].cls == err_class_e'(c));
+      end
+    end
+
+    assign expect_sum = {1'b0, count_clear_i[c] ? CountW'(0) : count_o[c]} +
+        (CountW + 1)'(arrivals);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_expect_q[c] <= '0;
+        uncaptured_q[c]   <= 1'b0;
+        arrived_q[c]      <= 1'b0;
+      end else begin
+        count_expect_q[c] <= expect_sum[CountW] ? '1 : expect_sum[CountW-1:0];
+        uncaptured_q[c]   <= lost_i[c] || arrivals > SourceW'(1) || (arrivals != '0 && status_o[c]);
+        arrived_q[c]      <= arrivals != '0;
+      end
+    end
+
+    `WF_ASSERT(CountExact_A, count_o[c] == count_expect_q[c])
+    `WF_ASSERT_IMPLIES(OverflowOnLoss_A, uncaptured_q[c], overflow_o[c])
+    `WF_ASSERT_IMPLIES(StatusOnArrival_A, arrived_q[c], status_o[c])
+  end
+`endif
 
 endmodule

@@ -72,7 +72,6 @@ module wf_ras
   localparam int unsigned IntervalW = 32;
   localparam int unsigned PeriodW = 16;
   localparam int unsigned RcvDepth = 4;
-  localparam int unsigned LostSumW = $clog2(2 * NumErrClasses + 1);
 
   // ERROR LOG
   logic        [   NumSources-1:0]             evt_valid;
@@ -96,54 +95,46 @@ module wf_ras
   // Writeback-data timeouts come only from the tracker table; snoop timeouts use agent_fail
   assign timeout_fail_valid = trk_err_valid_i && (trk_err_i.cls == ERR_TIMEOUT);
 
-  // LOST EVENTS AND RECOVERY STARTS
-  // Both inputs come from deep logic in their units, so they are registered before they reach
-  // the overflow bits and the counter adders. The clears are delayed by the same cycle, so an
-  // event is still counted after a clear of its own cycle.
-  logic [NumErrClasses-1:0] snoop_lost_q;
-  logic [NumErrClasses-1:0] mem_lost_q;
-  logic                     rcv_start_q;
-  logic                     rcv_count_clear;
+  // LOST EVENTS
   logic                     evt_lost_clear;
-  logic                     rcv_count_clear_q;
-  logic                     evt_lost_clear_q;
-  logic [     LostSumW-1:0] lost_sum;
-  logic [       CountW-1:0] rcv_count_q;
-  logic [       CountW-1:0] evt_lost_q;
-  logic [       CountW-1:0] rcv_count_base;
-  logic [       CountW-1:0] evt_lost_base;
-  logic [         CountW:0] rcv_count_next;
-  logic [         CountW:0] evt_lost_next;
+  logic [NumErrClasses-1:0] evt_lost;
+  logic [       CountW-1:0] evt_lost_count;
 
-  always_comb begin
-    lost_sum = '0;
-    for (int unsigned c = 0; c < NumErrClasses; c++) begin
-      lost_sum = lost_sum + LostSumW'(snoop_lost_q[c]) + LostSumW'(mem_lost_q[c]);
-    end
-  end
+  wf_err_lost #(
+    .CountW(CountW)
+  ) u_err_lost (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .snoop_lost_i(snoop_err_lost_i),
+    .mem_lost_i  (mem_err_lost_i),
+    .clear_i     (evt_lost_clear),
+    .lost_o      (evt_lost),
+    .count_o     (evt_lost_count)
+  );
+
+  // RECOVERY STARTS
+  // The start comes from deep logic in the snoop unit, so it is registered before the counter
+  // adder. The clear is delayed by the same cycle, so a start is still counted after a clear of
+  // its own cycle.
+  logic              rcv_start_q;
+  logic              rcv_count_clear;
+  logic              rcv_count_clear_q;
+  logic [CountW-1:0] rcv_count_q;
+  logic [CountW-1:0] rcv_count_base;
+  logic [  CountW:0] rcv_count_next;
 
   assign rcv_count_base = rcv_count_clear_q ? '0 : rcv_count_q;
-  assign evt_lost_base  = evt_lost_clear_q ? '0 : evt_lost_q;
   assign rcv_count_next = {1'b0, rcv_count_base} + (CountW + 1)'(rcv_start_q);
-  assign evt_lost_next  = {1'b0, evt_lost_base} + (CountW + 1)'(lost_sum);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      snoop_lost_q      <= '0;
-      mem_lost_q        <= '0;
       rcv_start_q       <= 1'b0;
       rcv_count_clear_q <= 1'b0;
-      evt_lost_clear_q  <= 1'b0;
       rcv_count_q       <= '0;
-      evt_lost_q        <= '0;
     end else begin
-      snoop_lost_q      <= snoop_err_lost_i;
-      mem_lost_q        <= mem_err_lost_i;
       rcv_start_q       <= rcv_start_i;
       rcv_count_clear_q <= rcv_count_clear;
-      evt_lost_clear_q  <= evt_lost_clear;
       rcv_count_q       <= rcv_count_next[CountW] ? '1 : rcv_count_next[CountW-1:0];
-      evt_lost_q        <= evt_lost_next[CountW] ? '1 : evt_lost_next[CountW-1:0];
     end
   end
 
@@ -158,7 +149,7 @@ module wf_ras
     .agent_fail_i        (agent_fail_i),
     .timeout_fail_valid_i(timeout_fail_valid),
     .timeout_fail_i      (trk_err_i.agent),
-    .lost_i              (snoop_lost_q | mem_lost_q),
+    .lost_i              (evt_lost),
     .status_clear_i      (status_clear),
     .overflow_clear_i    (overflow_clear),
     .count_clear_i       (count_clear),
@@ -252,7 +243,7 @@ module wf_ras
     .overflow_clear_o (overflow_clear),
     .count_clear_o    (count_clear),
     .rcv_count_i      (rcv_count_base),
-    .evt_lost_i       (evt_lost_base),
+    .evt_lost_i       (evt_lost_count),
     .rcv_count_clear_o(rcv_count_clear),
     .evt_lost_clear_o (evt_lost_clear),
     .scrub_set_i      (scrub_set),

@@ -7,6 +7,7 @@ rtl/wf_cw_table.sv
 rtl/wf_dat_out.sv
 rtl/wf_err_inject.sv
 rtl/wf_err_log.sv
+rtl/wf_err_lost.sv
 rtl/wf_err_merge.sv
 rtl/wf_fifo.sv
 rtl/wf_hazard_cam.sv
