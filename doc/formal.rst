@@ -70,6 +70,17 @@ the stated number of cycles after reset.
      - prove
      - 6
      - none
+   * - ``trk_progress``
+     - ``wf_trk_entry`` (general tracker 0, the entry as it stands before the tracker split) in
+       the proof configuration ``dv/formal/wf_cfg_formal_pkg.sv``
+     - with a bound of 8 cycles (a tick every 2) and table grants within 3 cycles, a wait for
+       COMP_ACK, or for writeback data after WB_GO or BINV_DATA, ends within 13 cycles whatever
+       the agent sends, a release within 4, and a tracker that entered such a wait retires
+       within 19; the entry asks for its timeout service once five ticks have passed
+       (``a_wait_asks_service``)
+     - prove (PDR)
+     - unbounded
+     - none
 
 What the recovery queue guarantees
 ----------------------------------
@@ -95,5 +106,25 @@ Findings
   delayed clear keeps the events of its cycle. ``RCV_COUNT`` has the same structure and misses a
   recovery start in the cycle before its clear. The proof states this window
   (``LostCleared_A``) rather than hiding it, and the cover ``LostClearGap_C`` reaches it.
+- A COMP_ACK taken for a back-invalidation or for a PUTX after WB_GO stops the timeout of that
+  tracker's writeback data. The entry requests its timeout service only while it has seen
+  neither the data nor a COMP_ACK, and the snoop unit takes a COMP_ACK whose epoch and agent
+  match without checking that the index waits for one. The victim's owner and the PUTX
+  requester both know the home tag from the flit they got, so an agent that sends such an ACK
+  and then no data leaves the tracker waiting for good. The progress proof assumes that no such
+  ACK arrives, and a run without that assumption fails at step 18.
 - Yosys's ``read_slang`` gives every read of an undriven or ``anyseq`` variable its own free
   value. The free choice of a watched entry is therefore taken through a register.
+
+Tracker progress
+----------------
+
+The progress proof starts at the point where a tracker waits on an agent, because that is where
+the timeouts of the interface specification apply. The phases before it wait on the pipeline,
+on other trackers (a release in the set, a back-invalidation tracker, a victim) and on the snoop
+unit, whose own snoop timeout bounds every snoop. Each of those is bounded by the unit or tracker
+it waits for, not by the entry, so the proof does not cover the time from allocation to the
+first answer wait. The table is modelled by a tick of a quarter of the bound, a release present
+in the cycle after its grant, and grants of the timeout service, the release and the writeback
+buffer within 3 cycles. The bound of 13 cycles is reached (cover ``c_wait_at_bound``), and the
+proof fails when the expiry count is raised from five to six ticks.
