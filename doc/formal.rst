@@ -19,9 +19,14 @@ the queue's count, the entry must stay stored where that count puts it, and it m
 own contents when nothing is ahead. An entry that left early, never left, left twice or overtook
 another breaks one of these.
 
-A proof in mode prove passes by k-induction at the depth given, so it holds for every reachable
-state at the size of the harness, not only for the first cycles. A bounded proof holds only for
-the stated number of cycles after reset.
+The ingress and tracker proofs use the proof configuration ``dv/formal/wf_cfg_formal_pkg.sv``,
+which replaces the build package with four agents, a 16-set 2-way filter, four trackers, two
+completion-wait entries and three waiters, because the small build does not fit the solvers. The
+other proofs take the small build's package or their own parameters.
+
+A proof in mode prove passes by k-induction at the depth given, or by PDR where the table says
+so, and holds for every reachable state at the size of the harness. A bounded proof (bmc) holds
+only for the stated number of cycles after reset.
 
 .. list-table::
    :header-rows: 1
@@ -70,9 +75,27 @@ the stated number of cycles after reset.
      - prove
      - 6
      - none
+   * - ``hazard``
+     - ``wf_req_ingress`` with its ``wf_hazard_cam``, ``wf_wait_queue``, class FIFOs and
+       arbiter, in the proof configuration (four trackers, one each of general, hand-off,
+       back-invalidation and recovery, two completion-wait entries, three waiters, class FIFOs
+       of one entry), with lines drawn from four values
+     - no two request or completion-wait slots hold one line, and no two victims do
+       (``a_line_once``); a waiter that holds its line shares it with no slot and no other
+       waiter (``a_holder_alone``); every other waiter is queued behind a flagged slot of its
+       line or an older waiter that holds it (``a_waiter_behind_holder``, ``a_waiter_flagged``),
+       so a release hands its line on; a waiter leaves only when no older waiter of its line is
+       queued (``a_wq_order``); a waiter keeps its place and request until it is removed, so none
+       is lost or duplicated (``a_watch_queued``); the waiters' line masks follow the CAM
+       (``a_waiter_mask``)
+     - bmc
+     - 6
+     - k-induction does not close with these invariants, PDR found no proof in 20 minutes, and
+       the seventh BMC step did not finish in 10 minutes on the shared machine, so the proof
+       covers the first six cycles after reset only
    * - ``trk_progress``
      - ``wf_trk_entry`` (general tracker 0, the entry as it stands before the tracker split) in
-       the proof configuration ``dv/formal/wf_cfg_formal_pkg.sv``
+       the proof configuration
      - with a bound of 8 cycles (a tick every 2) and table grants within 3 cycles, a wait for
        COMP_ACK, or for writeback data after WB_GO or BINV_DATA, ends within 13 cycles whatever
        the agent sends, a release within 4, and a tracker that entered such a wait retires
@@ -112,9 +135,23 @@ Findings
   match without checking that the index waits for one. The victim's owner and the PUTX
   requester both know the home tag from the flit they got, so an agent that sends such an ACK
   and then no data leaves the tracker waiting for good. The progress proof assumes that no such
-  ACK arrives, and a run without that assumption fails at step 18.
+  ACK arrives, and fails without that assumption.
 - Yosys's ``read_slang`` gives every read of an undriven or ``anyseq`` variable its own free
   value. The free choice of a watched entry is therefore taken through a register.
+
+Ingress environment
+-------------------
+
+The ingress proof leaves the tracker table, the pipeline and the RAS queue free within the rules
+they keep in the slice. The agents send only with credits. A tracker is offered only while its
+slot is empty or leaving, and a back-invalidation takes a free general or back-invalidation
+tracker. A release names a slot that holds a line and has no move pending, and it hands the line
+off only when the slot's waiter flag is set and no other slot holds the line. A victim slot whose
+line a request still holds after the victim race is released without hand-off, even with its
+flag set, as the tracker entry does. A move takes a request slot to an empty completion-wait
+slot. A victim is a line of the filter whose way is not held, so it is never the line of a slot
+with a way, of another victim, of a waiter that holds its line, or of a slot being released.
+These rules are the assertions of the CAM and the tracker table that the simulations check.
 
 Tracker progress
 ----------------

@@ -275,6 +275,25 @@ module wf_hazard_cam
                    )]) || (move_pend_q[1] && released[trk_slot(move_trk_q[1])]))
   `WF_ASSERT_NEVER(a_move_from_empty, (move_valid_i[0] && !valid_q[trk_slot(move_trk_i[0]
                    )]) || (move_valid_i[1] && !valid_q[trk_slot(move_trk_i[1])]))
+
+  // LINE OWNERSHIP
+  // No two request or completion-wait slots hold one line, and no two victims do. A victim can
+  // share its line with a request that passed the CAM before the victim was chosen, and the
+  // pipeline sends that request back until the back-invalidation retires.
+  logic line_twice;
+
+  always_comb begin
+    line_twice = 1'b0;
+    for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+      for (int unsigned t = s + 1; t < NumHomeIdx; t++) begin
+        if (valid_q[s] && valid_q[t] && binv_q[s] == binv_q[t] && line_q[s] == line_q[t]) begin
+          line_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  `WF_ASSERT_NEVER(a_line_once, line_twice)
 `endif
 
 endmodule

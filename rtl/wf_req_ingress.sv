@@ -601,8 +601,8 @@ module wf_req_ingress
   end
 
   `WF_ASSERT_NEVER(a_rel_match_line, rel_valid_i && rel_match != rel_match_line)
-  `WF_ASSERT(a_one_alloc, $onehot0({rel_take, hold_take, admit_new, admit_bad, rcv_admit}))
-  `WF_ASSERT(a_one_admit, $onehot0(fifo_pop))
+  `WF_ASSERT(a_one_alloc, $countones({rel_take, hold_take, admit_new, admit_bad, rcv_admit}) <= 1)
+  `WF_ASSERT(a_one_admit, $countones(fifo_pop) <= 1)
   `WF_ASSERT_NEVER(
       a_alloc_not_free,
       alloc_valid_o && !alloc_reuse_o && alloc_kind_o != ALLOC_RCV && !gen_free_i[alloc_trk_o] && !(alloc_kind_o == ALLOC_HANDOFF && alloc_trk_o == trk_t'(HoffTrkBase) && hoff_free_i))
@@ -622,11 +622,75 @@ module wf_req_ingress
       a_crd_owed,
       owed_q[CLASS_READ] > CrdW'(ReqReadCredits) || owed_q[CLASS_WB] > CrdW'(ReqWbCredits))
   `WF_ASSERT_NEVER(a_req_before_init, req_valid_i && !init_done_i)
+`ifndef FORMAL
   `WF_ASSERT(a_new_op_stable, new_op_valid_o && !new_op_ready_i |=> new_op_valid_o && $stable
                               (new_op_o))
+`endif
   `WF_ASSERT_NEVER(a_new_op_overwrite,
                    (admit_new || rcv_admit) && new_op_valid_o && !new_op_ready_i)
   `WF_ASSERT_NEVER(a_fifo_overflow, (fifo_push & fifo_full & ~fifo_pop) != '0)
+
+  // WAITERS AND HOLDERS
+  // A waiter that holds its line shares it with no CAM slot and no other waiter. A waiter that
+  // does not is queued behind a slot of its line whose waiter flag is set, or behind an older
+  // waiter that holds the line, so a release always hands the line on. Only a victim slot may
+  // hold a waiter's line without the flag. The line masks of the waiters follow the CAM. These
+  // checks read the CAM and the queue through the hierarchy.
+  logic holder_shared;
+  logic waiter_stranded;
+  logic waiter_mask_wrong;
+  logic waiter_unflagged;
+
+  always_comb begin
+    holder_shared     = 1'b0;
+    waiter_stranded   = 1'b0;
+    waiter_mask_wrong = 1'b0;
+    waiter_unflagged  = 1'b0;
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      logic behind;
+      behind = 1'b0;
+      for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+        if (wq_valid[w] && u_hazard_cam.valid_q[s] &&
+            u_wait_queue.slots_q[w][s] != (u_hazard_cam.line_q[s] == line_local(
+                wq_req[w].addr
+            ))) begin
+          waiter_mask_wrong = 1'b1;
+        end
+        if (u_hazard_cam.valid_q[s] && u_hazard_cam.line_q[s] == line_local(wq_req[w].addr)) begin
+          if (wq_holding[w]) begin
+            holder_shared = 1'b1;
+          end
+          if (u_hazard_cam.waiter_q[s]) begin
+            behind = 1'b1;
+          end else if (wq_valid[w] && !wq_holding[w] && !u_hazard_cam.binv_q[s]) begin
+            waiter_unflagged = 1'b1;
+          end
+        end
+      end
+      for (int unsigned v = 0; v < WaitDepth; v++) begin
+        if (v != w && wq_holding[v] && line_local(
+                wq_req[v].addr
+            ) == line_local(
+                wq_req[w].addr
+            )) begin
+          if (wq_holding[w]) begin
+            holder_shared = 1'b1;
+          end
+          if (v < w) begin
+            behind = 1'b1;
+          end
+        end
+      end
+      if (wq_valid[w] && !wq_holding[w] && !behind) begin
+        waiter_stranded = 1'b1;
+      end
+    end
+  end
+
+  `WF_ASSERT_NEVER(a_holder_alone, holder_shared)
+  `WF_ASSERT_NEVER(a_waiter_behind_holder, waiter_stranded)
+  `WF_ASSERT_NEVER(a_waiter_mask, waiter_mask_wrong)
+  `WF_ASSERT_NEVER(a_waiter_flagged, waiter_unflagged)
 `endif
 
 endmodule

@@ -58,7 +58,7 @@ module wf_rr_arb #(
   end
 
   // ASSERTIONS
-  `WF_ASSERT(a_gnt_onehot, $onehot0(gnt_o))
+  `WF_ASSERT(a_gnt_onehot, $countones(gnt_o) <= 1)
   `WF_ASSERT(a_gnt_in_req, (gnt_o & ~req_i) == '0)
   `WF_ASSERT(a_gnt_when_req, valid_o == (gnt_o != '0))
 

@@ -226,11 +226,78 @@ module wf_wait_queue
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_overflow, push_i && full_o)
-  `WF_ASSERT(a_remove_onehot, remove_i |-> $onehot(remove_sel_i))
-  `WF_ASSERT(a_hold_onehot, hold_i |-> $onehot(hold_sel_i))
+  `WF_ASSERT(a_count_range, count_q <= CntW'(WaitDepth))
+  `WF_ASSERT_IMPLIES(a_remove_onehot, remove_i, $countones(remove_sel_i) == 1)
+  `WF_ASSERT_IMPLIES(a_hold_onehot, hold_i, $countones(hold_sel_i) == 1)
   `WF_ASSERT_NEVER(a_remove_empty, remove_i && (remove_sel_i & ~valid_o) != '0)
   `WF_ASSERT_NEVER(a_hold_empty, hold_i && (hold_sel_i & ~valid_o) != '0)
   `WF_ASSERT_NEVER(a_hold_and_remove, hold_i && remove_i)
   `WF_ASSERT_NEVER(a_hold_twice, hold_i && (hold_sel_i & holding_q) != '0)
+
+  // ORDER CHECK
+  // One waiter at a time is followed from push to removal with the number of waiters ahead of
+  // it. It must stay at that entry, moving down only when a waiter ahead leaves, and must keep
+  // its request. Simulation follows the next waiter pushed while idle, and the proof lets the
+  // solver pick the waiter.
+`ifndef SYNTHESIS
+  localparam int unsigned IdxW = $clog2(WaitDepth);
+
+  logic                 watch_pick;
+  logic                 watch_q;
+  logic      [IdxW-1:0] watch_idx_q;
+  req_flit_t            watch_req_q;
+  logic      [IdxW-1:0] push_idx;
+  logic      [IdxW-1:0] remove_idx;
+
+`ifdef FORMAL
+  // The free choice passes a register, so that every read of it sees one value.
+  (* anyseq *)logic watch_choice;
+  logic watch_choice_q;
+
+  always_ff @(posedge clk_i) begin
+    watch_choice_q <= watch_choice;
+  end
+
+  assign watch_pick = watch_choice_q;
+`else
+  assign watch_pick = 1'b1;
+`endif
+
+  always_comb begin
+    push_idx   = '0;
+    remove_idx = '0;
+    for (int unsigned i = 0; i < WaitDepth; i++) begin
+      if (push_sel[i]) begin
+        push_idx = IdxW'(i);
+      end
+      if (remove_sel_i[i]) begin
+        remove_idx = IdxW'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      watch_q     <= 1'b0;
+      watch_idx_q <= '0;
+      watch_req_q <= '0;
+    end else if (!watch_q) begin
+      if (push_i && watch_pick) begin
+        watch_q     <= 1'b1;
+        watch_idx_q <= push_idx;
+        watch_req_q <= push_req_i;
+      end
+    end else if (remove_i) begin
+      if (remove_idx == watch_idx_q) begin
+        watch_q <= 1'b0;
+      end else if (remove_idx < watch_idx_q) begin
+        watch_idx_q <= watch_idx_q - 1'b1;
+      end
+    end
+  end
+
+  `WF_ASSERT_IMPLIES(a_watch_queued, watch_q,
+                     CntW'(watch_idx_q) < count_q && req_q[watch_idx_q] == watch_req_q)
+`endif
 
 endmodule

@@ -9,19 +9,19 @@ package wf_cfg_pkg;
   localparam int unsigned SfSets = 16;
 
   // TRACKERS
-  localparam int unsigned NumTrk = 8;
+  localparam int unsigned NumTrk = 4;
   localparam int unsigned NumHoffTrk = 1;
-  localparam int unsigned NumBinvTrk = 2;
+  localparam int unsigned NumBinvTrk = 1;
   localparam int unsigned NumRcvTrk = 1;
   localparam int unsigned NumCw = 2;
-  localparam int unsigned WaitDepth = 4;
+  localparam int unsigned WaitDepth = 3;
 
   // DATA PATH
   localparam int unsigned WbDepth = 2;
 
   // CREDITS
-  localparam int unsigned ReqReadCredits = 2;
-  localparam int unsigned ReqWbCredits = 2;
+  localparam int unsigned ReqReadCredits = 1;
+  localparam int unsigned ReqWbCredits = 1;
   localparam int unsigned DatInCredits = 2;
 
 endpackage
