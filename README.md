@@ -153,5 +153,11 @@ before any buffering. No layout has been run.
 - A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
   error completion, which needs none) is taken without a log entry, because the snoop unit does not
   check that the index is waiting for it.
+- An error event lost in the cycle just before software clears `EVT_LOST` is not counted there,
+  though its class's overflow flag is set. `RCV_COUNT` likewise misses a recovery start in the
+  cycle before its clear (`doc/formal.rst`, findings).
+- A COMP_ACK taken for a back-invalidation tracker, or for a PUTX after WB_GO, stops the timeout
+  of that tracker's writeback data, so an agent that sends it and then no data leaves the tracker
+  waiting for good (`doc/formal.rst`, findings).
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
