@@ -94,8 +94,7 @@ only for the stated number of cycles after reset.
        the seventh BMC step did not finish in 10 minutes on the shared machine, so the proof
        covers the first six cycles after reset only
    * - ``trk_progress``
-     - ``wf_trk_entry`` (general tracker 0, the entry as it stands before the tracker split) in
-       the proof configuration
+     - ``wf_trk_entry`` (general tracker 0) in the proof configuration
      - with a bound of 8 cycles (a tick every 2) and table grants within 3 cycles, a wait for
        COMP_ACK, or for writeback data after WB_GO or BINV_DATA, ends within 13 cycles whatever
        the agent sends, a release within 4, and a tracker that entered such a wait retires
@@ -119,6 +118,35 @@ cycle, so it replays and posts again. The scrubber posts a refused line again on
 We found no sequence in which a post is lost for good. A refused request can be refused again if
 other posts fill the queue first, so the guarantee is a repeated retry, not a bound.
 
+Ingress environment
+-------------------
+
+The ingress proof leaves the tracker table, the pipeline and the RAS queue free within the rules
+they keep in the slice. The agents send only with credits. A tracker is offered only while its
+slot is empty or leaving, and a back-invalidation takes a free general or back-invalidation
+tracker. A release names a slot that holds a line and has no move pending, and it hands the line
+off only when the slot's waiter flag is set and no other slot holds the line. A victim slot whose
+line a request still holds after the victim race is released without hand-off, even with its
+flag set, as the tracker entry does. A move takes a request slot to an empty completion-wait
+slot. A victim is a line of the filter whose way is not held, so it is never the line of a slot
+with a way, of another victim, of a waiter that holds its line, or of a slot being released.
+Most of these rules are assertions of the CAM and the tracker table that every simulation
+checks. The victim and race rules are kept by the pipeline and the tracker entry and are not
+asserted as such.
+
+Tracker progress
+----------------
+
+The progress proof starts at the point where a tracker waits on an agent, because that is where
+the timeouts of the interface specification apply. The phases before it wait on the pipeline,
+on other trackers (a release in the set, a back-invalidation tracker, a victim) and on the snoop
+unit, whose own snoop timeout bounds every snoop. Each of those is bounded by the unit or tracker
+it waits for, not by the entry, so the proof does not cover the time from allocation to the
+first answer wait. The table is modelled by a tick of a quarter of the bound, a release present
+in the cycle after its grant, and grants of the timeout service, the release and the writeback
+buffer within 3 cycles. The bound of 13 cycles is reached (cover ``c_wait_at_bound``), and the
+proof fails when the expiry count is raised from five to six ticks.
+
 Findings
 --------
 
@@ -136,32 +164,5 @@ Findings
   requester both know the home tag from the flit they got, so an agent that sends such an ACK
   and then no data leaves the tracker waiting for good. The progress proof assumes that no such
   ACK arrives, and fails without that assumption.
-- Yosys's ``read_slang`` gives every read of an undriven or ``anyseq`` variable its own free
-  value. The free choice of a watched entry is therefore taken through a register.
-
-Ingress environment
--------------------
-
-The ingress proof leaves the tracker table, the pipeline and the RAS queue free within the rules
-they keep in the slice. The agents send only with credits. A tracker is offered only while its
-slot is empty or leaving, and a back-invalidation takes a free general or back-invalidation
-tracker. A release names a slot that holds a line and has no move pending, and it hands the line
-off only when the slot's waiter flag is set and no other slot holds the line. A victim slot whose
-line a request still holds after the victim race is released without hand-off, even with its
-flag set, as the tracker entry does. A move takes a request slot to an empty completion-wait
-slot. A victim is a line of the filter whose way is not held, so it is never the line of a slot
-with a way, of another victim, of a waiter that holds its line, or of a slot being released.
-These rules are the assertions of the CAM and the tracker table that the simulations check.
-
-Tracker progress
-----------------
-
-The progress proof starts at the point where a tracker waits on an agent, because that is where
-the timeouts of the interface specification apply. The phases before it wait on the pipeline,
-on other trackers (a release in the set, a back-invalidation tracker, a victim) and on the snoop
-unit, whose own snoop timeout bounds every snoop. Each of those is bounded by the unit or tracker
-it waits for, not by the entry, so the proof does not cover the time from allocation to the
-first answer wait. The table is modelled by a tick of a quarter of the bound, a release present
-in the cycle after its grant, and grants of the timeout service, the release and the writeback
-buffer within 3 cycles. The bound of 13 cycles is reached (cover ``c_wait_at_bound``), and the
-proof fails when the expiry count is raised from five to six ticks.
+- The ``read_slang`` front end of Yosys gives every read of an undriven or ``anyseq`` variable
+  its own free value. The free choice of a watched entry is therefore taken through a register.
