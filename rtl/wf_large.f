@@ -8,6 +8,7 @@ rtl/wf_cw_table.sv
 rtl/wf_dat_out.sv
 rtl/wf_err_inject.sv
 rtl/wf_err_log.sv
+rtl/wf_err_lost.sv
 rtl/wf_err_merge.sv
 rtl/wf_fifo.sv
 rtl/wf_hazard_cam.sv
@@ -17,6 +18,7 @@ rtl/wf_plru.sv
 rtl/wf_ram_1p.sv
 rtl/wf_ram_1r1w.sv
 rtl/wf_ras.sv
+rtl/wf_rcv_queue.sv
 rtl/wf_req_fifo.sv
 rtl/wf_req_ingress.sv
 rtl/wf_rr_arb.sv
