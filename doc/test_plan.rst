@@ -69,7 +69,7 @@ Features
      - the cg_ecc and cg_lost bins, ``way_lost_reuse``
    * - Recovery by QUERY and replay, recovery trackers and queue, QUERY contexts
      - ``top_ue_state_m_line``, ``top_ue_state_scrub``, ``top_scrub_meet``, ``top_all_lost``,
-       ``top_rcv_queue_full``, ``top_reset_recovery``, unit bench ``trk_rcv_*``
+       ``top_rcv_queue_held``, ``top_reset_recovery``, unit bench ``trk_rcv_*``
      - ``cg_commit.outcome.need_recover``, ``cg_protocol.rebuilt.*``, ``query_owner``,
        ``query_no_owner``, ``alloc_recovery``, ``pool_recovery_empty``, ``pool_query_empty``,
        ``recovery_queue_full``, ``recovery_post_merged``, ``recovery_post_refused``,
@@ -193,7 +193,7 @@ Meeting points
      - ``wait_queue_full``, ``race.wait_queue_full``, ``credit_req_read_empty``,
        ``credit_req_wb_empty``
    * - No completion-wait entry free
-     - ``top_set_all_held``, ``top_timeout_comp_ack_tracker``
+     - ``top_set_all_held``, ``top_timeout_comp_ack_own``
      - ``pool_cw_empty``, ``timeout_comp_ack_tracker``
    * - Back-invalidation trackers all busy
      - ``top_binv_all_busy``, ``top_binv_busy_waiters``
@@ -227,7 +227,7 @@ Errors, timeouts and recovery
        ``timeout_query``
    * - Writeback data and COMP_ACK timeouts
      - ``top_timeout_wb_data``, ``top_binv_late_data``, ``top_timeout_comp_ack``,
-       ``top_timeout_comp_ack_tracker``
+       ``top_timeout_comp_ack_own``
      - ``timeout_wb_data``, ``timeout_binv_data``, ``timeout_comp_ack_cw``,
        ``timeout_comp_ack_tracker``
    * - Failed requester, failed owner
@@ -243,7 +243,7 @@ Errors, timeouts and recovery
        ``top_lost_count``, ``top_dmg_random_*``
      - ``cg_ecc.*``, ``cg_lost.count.*``
    * - Recovery of requests and of posted lines
-     - ``top_ue_state_scrub``, ``top_scrub_meet``, ``top_all_lost``, ``top_rcv_queue_full``,
+     - ``top_ue_state_scrub``, ``top_scrub_meet``, ``top_all_lost``, ``top_rcv_queue_held``,
        ``top_timeout_query``, ``top_timeout_query_no_owner``
      - ``query_owner``, ``query_no_owner``, ``recovery_queue_full``,
        ``recovery_post_refused``, ``RcvFullDrop_C``, ``RcvMerge_C``

@@ -438,6 +438,6 @@ bind wf_home_node wf_tb_cover u_cover (
     // The queue states live inside the ingress and RAS units.
     .wait_full_i     (u_req_ingress.u_wait_queue.full_o),
     .rcv_post_valid_i(rcv_post_valid),
-    .rcv_full_i      (u_ras.rcv_full),
-    .rcv_merge_i     (u_ras.rcv_merge)
+    .rcv_full_i      (u_ras.u_rcv_queue.full),
+    .rcv_merge_i     (u_ras.u_rcv_queue.merge)
 );

@@ -1,0 +1,168 @@
+Formal proofs
+=============
+
+Queues, line ownership, credits, error log and tracker progress
+---------------------------------------------------------------
+
+These proofs cover what random simulation reaches least reliably: order, exclusive ownership of a
+line, entries neither lost nor duplicated, and progress within a bound. Each proof is run by
+SymbiYosys from ``dv/formal/<name>.sby`` on a harness ``dv/formal/<name>_fv.sv`` that sets a small
+size, drives the inputs freely within the rules the rest of the slice keeps, and holds the
+environment's part of the proof. The properties themselves are assertion macros in the modules, so
+every simulation checks them too. The proofs read the RTL with ``FORMAL`` defined, where the macros
+become immediate assertions of the current cycle.
+
+A property about entries that pass through a queue follows one watched entry. The solver chooses
+which entry to watch, so a proof covers every entry, and simulation watches the next entry
+pushed while no other is watched. The watched entry's count of entries ahead of it must stay below
+the queue's count, the entry must stay stored where that count puts it, and it must leave with its
+own contents when nothing is ahead. An entry that left early, never left, left twice or overtook
+another breaks one of these.
+
+The ingress and tracker proofs use the proof configuration ``dv/formal/wf_cfg_formal_pkg.sv``,
+which replaces the build package with four agents, a 16-set 2-way filter, four trackers, two
+completion-wait entries and three waiters, because the small build does not fit the solvers. The
+other proofs take the small build's package or their own parameters.
+
+A proof in mode prove passes by k-induction at the depth given, or by PDR where the table says
+so, and holds for every reachable state at the size of the harness. A bounded proof (bmc) holds
+only for the stated number of cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 40 10 6 16
+
+   * - Proof
+     - Module
+     - Properties
+     - Mode
+     - Depth
+     - Reason for a bound
+   * - ``fifo``
+     - ``wf_fifo``, ``wf_req_fifo`` at depths 1, 3 and 8
+     - every entry leaves once, in push order, with its own data (``WatchInOrder_A``,
+       ``a_watch_in_order``); count within the depth, pointers consistent with the count
+     - prove
+     - 6
+     - none
+   * - ``credit``
+     - ``wf_credit_counter`` at 3 bits with a maximum of 5, and at 2 bits with a maximum of 3
+     - the count never exceeds its maximum (``CreditMax_A``, ``CreditOverflow_A``), never spends
+       below zero, and the credits held by the counter and by a far side that returns only what it
+       holds always add up to the maximum
+     - prove
+     - 20
+     - none
+   * - ``rcv_queue``
+     - ``wf_rcv_queue`` at its depth of 4
+     - a post is merged into a queued copy of its line, kept, or refused only while all four
+       entries are taken and none leaves (``RcvRefusedFull_A``); after a refusal the queue stays
+       full until a line leaves (``RcvFullUntilLeave_A``); a kept line leaves once, at the head,
+       in post order (``RcvWatchInOrder_A``); no line is queued twice
+     - prove
+     - 8
+     - none
+   * - ``err``
+     - two ``wf_err_merge`` of three sources each, ``wf_err_lost`` and ``wf_err_log`` of five
+       sources, connected as in ``wf_ras``
+     - an event that finds its holding register full raises its class on ``lost_o`` in that
+       cycle (``LostFlagged_A``); a held event leaves once, with its contents, within one round of
+       the sources (``EventOut_A``, ``EventTakenInRound_A``); every lost flag reaches the log's
+       ``lost_i`` a cycle later; every event is counted in its class (``CountExact_A``); every
+       event the capture cannot keep, lost ones included, sets the overflow flag
+       (``OverflowOnLoss_A``); ``EVT_LOST`` counts every lost flag unless a clear falls in the
+       cycle after the loss (``LostCounted_A``, ``LostCleared_A``)
+     - prove
+     - 6
+     - none
+   * - ``hazard``
+     - ``wf_req_ingress`` with its ``wf_hazard_cam``, ``wf_wait_queue``, class FIFOs and
+       arbiter, in the proof configuration (four trackers, one each of general, hand-off,
+       back-invalidation and recovery, two completion-wait entries, three waiters, class FIFOs
+       of one entry), with lines drawn from four values
+     - no two request or completion-wait slots hold one line, and no two victims do
+       (``a_line_once``); a waiter that holds its line shares it with no slot and no other
+       waiter (``a_holder_alone``); every other waiter is queued behind a flagged slot of its
+       line or an older waiter that holds it (``a_waiter_behind_holder``, ``a_waiter_flagged``),
+       so a release hands its line on; a waiter leaves only when no older waiter of its line is
+       queued (``a_wq_order``); a waiter keeps its place and request until it is removed, so none
+       is lost or duplicated (``a_watch_queued``); the waiters' line masks follow the CAM
+       (``a_waiter_mask``)
+     - bmc
+     - 6
+     - k-induction does not close with these invariants, PDR found no proof in 20 minutes, and
+       the seventh BMC step did not finish in 10 minutes on the shared machine, so the proof
+       covers the first six cycles after reset only
+   * - ``trk_progress``
+     - ``wf_trk_entry`` (general tracker 0) in the proof configuration
+     - with a bound of 8 cycles (a tick every 2) and table grants within 3 cycles, a wait for
+       COMP_ACK, or for writeback data after WB_GO or BINV_DATA, ends within 13 cycles whatever
+       the agent sends, a release within 4, and a tracker that entered such a wait retires
+       within 19; the entry asks for its timeout service once five ticks have passed
+       (``a_wait_asks_service``)
+     - prove (PDR)
+     - unbounded
+     - none
+
+What the recovery queue guarantees
+----------------------------------
+
+The queue does not keep every post. A post that finds all four entries taken, with none leaving
+in that cycle, is refused. The proof shows that this is the only way a post is dropped, and that
+a queue that refused a post cannot take a new line before one leaves. A line leaves only through
+``rcv_req_ready_o`` of ingress, which is also ``rcv_leave_i`` of the tracker table, and the
+tracker table wakes every request waiting for a way in the cycle after (``a_rcv_leave_wakes``, a
+simulation assertion outside this proof). A request that was refused is still waiting then, because
+a tracker in the pipeline keeps a set release it sees and a refusal rules out a leave in the same
+cycle, so it replays and posts again. The scrubber posts a refused line again on its next pass.
+We found no sequence in which a post is lost for good. A refused request can be refused again if
+other posts fill the queue first, so the guarantee is a repeated retry, not a bound.
+
+Ingress environment
+-------------------
+
+The ingress proof leaves the tracker table, the pipeline and the RAS queue free within the rules
+they keep in the slice. The agents send only with credits. A tracker is offered only while its
+slot is empty or leaving, and a back-invalidation takes a free general or back-invalidation
+tracker. A release names a slot that holds a line and has no move pending, and it hands the line
+off only when the slot's waiter flag is set and no other slot holds the line. A victim slot whose
+line a request still holds after the victim race is released without hand-off, even with its
+flag set, as the tracker entry does. A move takes a request slot to an empty completion-wait
+slot. A victim is a line of the filter whose way is not held, so it is never the line of a slot
+with a way, of another victim, of a waiter that holds its line, or of a slot being released.
+Most of these rules are assertions of the CAM and the tracker table that every simulation
+checks. The victim and race rules are kept by the pipeline and the tracker entry and are not
+asserted as such.
+
+Tracker progress
+----------------
+
+The progress proof starts at the point where a tracker waits on an agent, because that is where
+the timeouts of the interface specification apply. The phases before it wait on the pipeline,
+on other trackers (a release in the set, a back-invalidation tracker, a victim) and on the snoop
+unit, whose own snoop timeout bounds every snoop. Each of those is bounded by the unit or tracker
+it waits for, not by the entry, so the proof does not cover the time from allocation to the
+first answer wait. The table is modelled by a tick of a quarter of the bound, a release present
+in the cycle after its grant, and grants of the timeout service, the release and the writeback
+buffer within 3 cycles. The bound of 13 cycles is reached (cover ``c_wait_at_bound``), and the
+proof fails when the expiry count is raised from five to six ticks.
+
+Findings
+--------
+
+- ``EVT_LOST`` misses an event lost in the cycle just before a software clear of the counter.
+  The lost flags are registered once before the counter, and the clear is delayed by one cycle,
+  so flags of cycle t are added in cycle t+2 while a clear written in cycle t+1 takes the count
+  to 0 in that same cycle. The class's overflow flag is still set, because the log's own
+  delayed clear keeps the events of its cycle. ``RCV_COUNT`` has the same structure and misses a
+  recovery start in the cycle before its clear. The proof states this window
+  (``LostCleared_A``) rather than hiding it, and the cover ``LostClearGap_C`` reaches it.
+- A COMP_ACK taken for a back-invalidation or for a PUTX after WB_GO stops the timeout of that
+  tracker's writeback data. The entry requests its timeout service only while it has seen
+  neither the data nor a COMP_ACK, and the snoop unit takes a COMP_ACK whose epoch and agent
+  match without checking that the index waits for one. The victim's owner and the PUTX
+  requester both know the home tag from the flit they got, so an agent that sends such an ACK
+  and then no data leaves the tracker waiting for good. The progress proof assumes that no such
+  ACK arrives, and fails without that assumption.
+- The ``read_slang`` front end of Yosys gives every read of an undriven or ``anyseq`` variable
+  its own free value. The free choice of a watched entry is therefore taken through a register.

@@ -107,13 +107,13 @@ Verilator, and then `make mutants`.
 | Unloaded latency, REQ to SNP on a filter hit | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
-| The same with one injected double-bit filter error per 1,000 requests (tag and state words) | at least 90% of clean | 0.464 against 0.466, 99.6%; 24 errors in the window, one per 966 requests, 8 recoveries | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -134.9 ps | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +14 ps | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | 118,342, 19,112, 27, 52,442 um2 | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.4 ps | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +16 ps | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | 290,570, 38,258, 67, 175,921 um2 | `make synth` |
+| The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
+| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -207.1 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +17 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 118,494, 19,218, 27, 52,445 um2 | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.0 ps | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +37 ps | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | 286,798, 38,486, 67, 175,689 um2 | `make synth` |
 | Tests | all pass | 139 passed, no known issues, in both simulators, in a clean-clone run of `.ci/run` | `make test`, `make test SIM=verilator` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in about 6 minutes with three jobs on the shared 8-core machine | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
@@ -122,36 +122,55 @@ The plain throughput test confines its lines to 128 of the 2,048 sets, so that p
 is full and every allocation evicts after a short warm-up. The all-sets run fills the whole filter
 (32,768 lines, set by set) before it measures 20,000 cycles. The error-rate run fills the filter,
 then measures a clean window and a window with errors of 50,000 cycles each, with the scrubber at
-an interval of 16 cycles (one pass over the sets every 32,768 cycles) in both. All three use the
-fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of the
-netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
+an interval of 16 cycles (one pass over the sets every 32,768 cycles) in both. The word of each
+injection is drawn at random in proportion to the filter's bits per set, check bits included:
+560 in the tag words (43.0%), 704 in the state words (54.0%) and 39 in the parity word (3.0%). The
+run prints these shares, the injections of each word and the recoveries of the window. All three
+use the fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of
+the netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
 before any buffering. No layout has been run.
 
 ## Known issues
 
 - A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
   until that lost line is requested again with holders (a parity-word error for good, because its
-  count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate figure is
-  measured with tag-word and state-word errors, as the budget of the architecture note assumes;
-  with parity-word or paired errors at the same rate the RSP-in lanes would saturate after about
-  95,000 requests (design review row 36).
+  count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate run
+  draws parity words by their 3% share of the bits, so its window of about 23,000 requests holds
+  about one parity-word error and shows almost no cost. The sets in broadcast mode add up over a
+  longer run: at the same rate about 95 sets, which saturate the RSP-in lanes, are reached after
+  about 3 million requests from parity-word errors alone, and after about 95,000 requests if every
+  error hit a parity word or a pair of tag words (design review row 36).
 - In the large build an entry rebuilt by QUERY keeps two sharers exact and goes coarse with three
   or more, where a normal entry keeps four pointers. This is safe (a superset) and stated in the
   interface specification.
-- The snoop unit, the filter pipeline and the tracker table are each past the guide of about 600
-  lines of logic for one file and are not split yet.
+- The snoop unit and the tracker table are each past the guide of about 600 lines of logic for one
+  file and are not split yet.
 - Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
-  buffering, after two attempts on each failing path (best figures: small -26.4 ps, large -273.5
-  ps). The synthesis estimate of the layout meets the clock in both builds. The worst netlist path
-  of both builds now starts at the register that gives the CAM's WB-class port to a recovery
-  lookup, whose select fans out to every CAM compare and into the wait queue, and the layout
-  estimate's latest large-build path runs through the filter's tag RAM row select into the D
-  stage.
+  buffering. The synthesis estimate of the layout meets the clock in both builds, and the filter
+  pipeline meets it on the netlist too. The worst netlist paths now start in the tracker table
+  and end in the wait queue's holder masks. In the small build the pipeline result sets the
+  tracker table's back-invalidation pick and its free-tracker mask in the same cycle, and that
+  mask decides the wait-queue removal. In the large build the tracker table's release index
+  reads the released line out of the CAM, and that line is compared with every waiter. Paths
+  from the tracker table into the snoop unit's timeout counters and into its own replay
+  registers miss by up to 303 ps in the large build.
 - No top-level test builds the full recovery queue of held lines (design review row 31), and the
   DAT-in source check is covered only by its assertion (row 34). The epoch step of a tracker that
   waits for COMP_ACK itself when its COMP_ACK times out is reached by no test.
+- `top_rcv_queue_held` builds the recovery queue of held lines of design review row 31 and
+  shows that the refused request completes, but nothing at the ports or registers shows the queue
+  full when the post is refused. The test only sets up the order that makes it full (the scrubber
+  posts six UNKNOWN lines while the recovery tracker's QUERY is open), and a race counter has yet
+  to show the refused post.
 - A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
   error completion, which needs none) is taken without a log entry, because the snoop unit does not
-  check that the index is waiting for it.
+  check that the index is waiting for it. `top_cack_unexpected` and `top_large_cack_unexpected`
+  fail on it, and the completion-wait table's assertion `a_ack_expected` fires on the duplicate.
+- An error event lost in the cycle just before software clears `EVT_LOST` is not counted there,
+  though its class's overflow flag is set. `RCV_COUNT` likewise misses a recovery start in the
+  cycle before its clear (`doc/formal.rst`, findings).
+- A COMP_ACK taken for a back-invalidation tracker, or for a PUTX after WB_GO, stops the timeout
+  of that tracker's writeback data, so an agent that sends it and then no data leaves the tracker
+  waiting for good (`doc/formal.rst`, findings).
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
