@@ -624,13 +624,6 @@ module wf_trk_entry
   `WF_ASSERT_NEVER(a_late_race_selected, late_race_i && (rpl_sel_q || rpl_load_i))
   `WF_ASSERT_NEVER(a_late_binv_phase, late_binv_i && !(phase_q == PH_ACTIVE && binv_q))
 
-  // answer waits
-  // A wait for COMP_ACK or writeback data asks for its timeout service once five ticks have
-  // passed, whatever the agent sends.
-  `WF_ASSERT(a_age_range, age_q <= AgeExpire)
-  `WF_ASSERT_IMPLIES(a_wait_asks_service, running && expired && timeout_en_i,
-                     svc_req_o || wbd_seen || ack_seen)
-
   // recovery trackers
   `WF_ASSERT_NEVER(a_rcv_alloc_kind, alloc_hit_i && ((alloc_kind_i == ALLOC_RCV) != IsRcv))
   `WF_ASSERT_NEVER(a_rcv_no_binv, IsRcv && binv_hit)

@@ -197,6 +197,11 @@ module wf_trk_progress
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_age_past_expiry, age_q > AgeExpire)
+
+  // A wait for COMP_ACK or writeback data asks for its timeout service once five ticks have
+  // passed, whatever the agent sends.
+  `WF_ASSERT_IMPLIES(a_wait_asks_service, running && expired && timeout_en_i,
+                     svc_req_o || wbd_seen_o || ack_seen_o)
   `WF_ASSERT_NEVER(a_rsp_and_rsv, rsp_req_o && rsv_req_o)
   `WF_ASSERT_NEVER(a_cancel_and_poison, cancel_req_o && binv_poison_want)
 
