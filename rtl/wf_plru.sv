@@ -1,4 +1,6 @@
 // Tree-PLRU over a set: victim among eligible ways, and the bits after touching one way.
+`include "wf_assert.svh"
+
 module wf_plru #(
     parameter  int unsigned Ways   = 8,
     localparam int unsigned WayW   = $clog2(Ways),
@@ -13,7 +15,7 @@ module wf_plru #(
 );
 
   // Node n has children 2n+1 (left, lower ways) and 2n+2 (right); way w is leaf Ways-1+w.
-  logic [2*Ways-2:0] has;
+  logic [2*Ways-2:0] has  /* verilator split_var */;
   logic [NodesW-1:0] go_right;
   logic [  Ways-1:0] pick;
 
@@ -60,5 +62,23 @@ module wf_plru #(
     assign bits_o[node] = (32'(touch_i) >> (WayW - Level) == Index) ?
         !touch_i[WayW-1-Level] : bits_i[node];
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Victim over the whole set, by a walk from the root
+  function automatic logic [WayW-1:0] walk(logic [NodesW-1:0] bits);
+    logic [31:0] node;
+    node = '0;
+    for (int unsigned level = 0; level < WayW; level++) begin
+      node = 2 * node + 1 + 32'(bits[node]);
+    end
+    return WayW'(node - NodesW);
+  endfunction
+`endif
+
+  `WF_ASSERT_COMB(VictimWhenEligible, victim_valid_o == (eligible_i != '0))
+  `WF_ASSERT_COMB_IMPLIES(VictimEligible, victim_valid_o, eligible_i[victim_o])
+  `WF_ASSERT_COMB(OneVictim, (pick & (pick - Ways'(1))) == '0)
+  `WF_ASSERT_COMB(TouchedWayNotNext, walk(bits_o) != touch_i)
 
 endmodule

@@ -1,4 +1,6 @@
 // One-port RAM of Depth words of Width bits, tiled onto the ASAP7 one-port macros.
+`include "wf_assert.svh"
+
 module wf_ram_1p #(
   parameter int unsigned Depth = 256,
   parameter int unsigned Width = 256,
@@ -79,5 +81,15 @@ module wf_ram_1p #(
   end
 
   assign rdata_o = rdata_row[row_sel_q][Width-1:0];
+
+  // ASSERTIONS
+  // The wrapper has no reset, so its checks start at the second clock edge, when the controls
+  // come from flops that have seen the reset. The macro corrupts its whole array on an enabled
+  // access with an unknown address or write enable.
+`ifndef FORMAL
+  `WF_ASSERT(AccessKnown, 1'b1 |=> !$isunknown(en_i ? {1'b1, we_i, addr_i} : '0), clk_i, 1'b1)
+  `WF_ASSERT(WriteNeedsEnable, 1'b1 |=> !we_i || en_i, clk_i, 1'b1)
+  `WF_ASSERT(AddrInRange, 1'b1 |=> !en_i || (32'(addr_i) < Depth), clk_i, 1'b1)
+`endif
 
 endmodule

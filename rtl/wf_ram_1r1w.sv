@@ -1,4 +1,6 @@
 // One-read one-write RAM of Depth words of Width bits, tiled onto the ASAP7 register-file macros.
+`include "wf_assert.svh"
+
 module wf_ram_1r1w #(
   parameter int unsigned Depth = 64,
   parameter int unsigned Width = 256,
@@ -95,5 +97,17 @@ module wf_ram_1r1w #(
   end
 
   assign rdata_o = rdata_row[rrow_sel_q][Width-1:0];
+
+  // ASSERTIONS
+  // The wrapper has no reset, so its checks start at the second clock edge. The register files
+  // do not define the read data of a word written on the same edge, so a word is never read
+  // while it is written.
+`ifndef FORMAL
+  `WF_ASSERT(WriteKnown, 1'b1 |=> !$isunknown(we_i ? {1'b1, waddr_i} : '0), clk_i, 1'b1)
+  `WF_ASSERT(ReadKnown, 1'b1 |=> !$isunknown(re_i ? {1'b1, raddr_i} : '0), clk_i, 1'b1)
+  `WF_ASSERT(ReadWrittenWord, 1'b1 |=> !(we_i && re_i && (waddr_i == raddr_i)), clk_i, 1'b1)
+  `WF_ASSERT(WriteAddrInRange, 1'b1 |=> !we_i || (32'(waddr_i) < Depth), clk_i, 1'b1)
+  `WF_ASSERT(ReadAddrInRange, 1'b1 |=> !re_i || (32'(raddr_i) < Depth), clk_i, 1'b1)
+`endif
 
 endmodule

@@ -1,4 +1,6 @@
 // Reset synchronizer: asynchronous assertion, deassertion after two flops of clk_i.
+`include "wf_assert.svh"
+
 module wf_rst_sync (
   input  logic clk_i,
   input  logic rst_ni,
@@ -16,5 +18,9 @@ module wf_rst_sync (
   end
 
   assign rst_no = sync_q[1];
+
+  // ASSERTIONS
+  `WF_ASSERT_NEVER(ReleaseInOrder, sync_q == 2'b10)
+  `WF_ASSERT_KNOWN(ResetOutKnown, rst_no)
 
 endmodule

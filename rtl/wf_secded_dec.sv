@@ -1,4 +1,6 @@
 // Hsiao SECDED decoder: corrects one flipped bit and flags two.
+`include "wf_assert.svh"
+
 module wf_secded_dec
   import wf_pkg::*;
   import wf_secded_pkg::*;
@@ -53,9 +55,35 @@ module wf_secded_dec
     end
   end
 
-  assign check_flip = $onehot(syndrome_o);
+  assign check_flip = (syndrome_o != '0) && ((syndrome_o & (syndrome_o - CheckW'(1))) == '0);
   assign data_o     = data ^ flip;
   assign ce_o       = (|flip) || check_flip;
   assign ue_o       = (|syndrome_o) && !ce_o;
+
+  // ASSERTIONS
+  // A correction must land on the one codeword at distance one. With a minimum distance of four,
+  // this also keeps a double error from being corrected into another codeword.
+`ifndef SYNTHESIS
+  logic [CodeW-1:0] corrected_code;
+  logic [CodeW-1:0] corrected_diff;
+
+  wf_secded_enc #(
+      .Width(Width)
+  ) u_check_recode (
+      .data_i(data_o),
+      .code_o(corrected_code)
+  );
+
+  assign corrected_diff = corrected_code ^ code_i;
+`endif
+
+  `WF_ASSERT_COMB(CorrectedOrUncorrectable, !(ce_o && ue_o))
+  `WF_ASSERT_COMB_IMPLIES(ErrorFlagged, syndrome_o != '0, ce_o || ue_o)
+  `WF_ASSERT_COMB_IMPLIES(CleanPassesThrough, syndrome_o == '0, (data_o == data) && !ce_o && !ue_o)
+  `WF_ASSERT_COMB_IMPLIES(
+      CorrectionOneBitAway, ce_o,
+      (corrected_diff != '0) && ((corrected_diff & (corrected_diff - CodeW'(1))) == '0))
+  `WF_ASSERT_COMB(OneBitFlipped,
+                  ((flip & (flip - Width'(1))) == '0) && !(check_flip && (flip != '0)))
 
 endmodule

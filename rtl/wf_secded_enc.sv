@@ -1,4 +1,6 @@
 // Hsiao SECDED encoder, codeword laid out as {check, data}.
+`include "wf_assert.svh"
+
 module wf_secded_enc
   import wf_pkg::*;
   import wf_secded_pkg::*;
@@ -44,5 +46,10 @@ module wf_secded_enc
   if (CheckW > MaxCheckW) begin : g_check_wide
     $error("wf_secded_enc: more than %0d check bits", MaxCheckW);
   end
+
+  // ASSERTIONS
+  // Every column has odd weight, so the check bits repeat the parity of the data bits.
+  `WF_ASSERT_COMB(CodeCarriesData, code_o[Width-1:0] == data_i)
+  `WF_ASSERT_COMB(CodeParityEven, ^code_o == 1'b0)
 
 endmodule

@@ -1,4 +1,6 @@
 // One filter bank: tag, state and PLRU RAMs sharing one address and one enable.
+`include "wf_assert.svh"
+
 module wf_sf_bank
   import wf_cfg_pkg::*;
   import wf_pkg::*;
@@ -54,5 +56,12 @@ module wf_sf_bank
       .wdata_i(plru_wdata_i),
       .rdata_o(plru_rdata_o)
   );
+
+  // ASSERTIONS
+  // The bank has no reset, so its checks start at the second clock edge.
+`ifndef FORMAL
+  `WF_ASSERT(AccessKnown, 1'b1 |=> !$isunknown(en_i ? {1'b1, we_i, row_i} : '0), clk_i, 1'b1)
+  `WF_ASSERT(WriteNeedsEnable, 1'b1 |=> !we_i || en_i, clk_i, 1'b1)
+`endif
 
 endmodule

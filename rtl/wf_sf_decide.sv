@@ -1,4 +1,6 @@
 // Commit decision: entry selection, protocol table, recovery checks and victim choice.
+`include "wf_assert.svh"
+
 module wf_sf_decide
   import wf_cfg_pkg::*;
   import wf_pkg::*;
@@ -404,5 +406,91 @@ module wf_sf_decide
       res_o.binv_poison      = need_victim && victim_failed;
     end
   end
+
+  // ASSERTIONS
+  // The current entry is the stored or rebuilt entry the protocol table reads. Its holders are
+  // its sharers and its owner, and a commit must snoop every one of them that has not failed
+  // before it grants E or M to the requester.
+`ifndef SYNTHESIS
+  agent_mask_t entry_holders;
+  logic        entry_owner_listed;
+  logic        entry_owned;
+  sharer_t     entry_add_unused;
+  sharer_t     entry_remove_unused;
+  agent_mask_t entry_broadcast_unused;
+  sharer_t     entry_encode_unused;
+  agent_mask_t cur_all;
+  agent_mask_t cur_others;
+  agent_mask_t snooped;
+  logic        grant_exclusive;
+  logic        putx_owner;
+  logic        entry_kept;
+  logic        broadcast_miss;
+  logic        way_eligible;
+
+  wf_sharer_codec u_entry_check (
+      .sharers_i  (entry_state_o.sharers),
+      .agent_i    (entry_state_o.owner),
+      .mask_i     ('0),
+      .add_o      (entry_add_unused),
+      .remove_o   (entry_remove_unused),
+      .listed_o   (entry_owner_listed),
+      .expand_o   (entry_holders),
+      .broadcast_o(entry_broadcast_unused),
+      .encode_o   (entry_encode_unused)
+  );
+
+  assign entry_owned = entry_tag_o.valid &&
+      ((entry_state_o.state == SF_EM) || (entry_state_o.state == SF_O));
+  assign cur_all = !cur_valid ? '0 : has_owner ? (cur_holders | owner_bit) : cur_holders;
+  assign cur_others = cur_all & ~req_bit & ~failed_mask_i;
+  assign snooped = res_o.inv_mask | (res_o.fwd_valid ? agent_mask_t'(1) << res_o.fwd_agent : '0);
+  assign grant_exclusive = commit_o && ((res_o.grant == GRANT_E) || (res_o.grant == GRANT_M));
+  assign putx_owner = cur_valid && ((cur.state == SF_EM) || (cur.state == SF_O)) &&
+      (cur.owner == op_i.agent);
+  assign entry_kept = (entry_tag_o.valid == cur_valid) && (!cur_valid ||
+      ((entry_state_o.state == cur.state) && (entry_state_o.sharers == cur.sharers) &&
+       ((cur.state == SF_S) || (entry_state_o.owner == cur.owner))));
+  assign broadcast_miss = (op_i.kind == OP_REQ) && (op_i.op != REQ_RCV) && (hit_i == '0) &&
+      ((lost_ways != '0) || (lost_count_i != '0));
+  assign way_eligible = tags_i[entry_way_o].valid && !tags_i[entry_way_o].lost &&
+      (states_i[entry_way_o].state != SF_UNKNOWN) && !excluded_i[entry_way_o];
+`endif
+
+  // Commit to one way
+  `WF_ASSERT_COMB_IMPLIES(WriteOnlyOnCommit, entry_write_o, commit_o)
+  `WF_ASSERT_COMB_IMPLIES(NoCommitNoChange, !commit_o,
+                          (plru_o == plru_i) && (lost_count_o == lost_count_i))
+  `WF_ASSERT_COMB_IMPLIES(ResultNamesWrittenWay, res_o.way_valid,
+                          entry_write_o && (res_o.way == entry_way_o))
+
+  // Exclusive grants
+  `WF_ASSERT_COMB_IMPLIES(
+      ExclusiveGrantAlone, grant_exclusive,
+      entry_write_o && entry_tag_o.valid && (entry_state_o.state == SF_EM) && (entry_state_o.owner == op_i.agent) && (entry_holders == '0))
+  `WF_ASSERT_COMB_IMPLIES(ExclusiveGrantSnoopsHolders, grant_exclusive,
+                          (cur_others & ~snooped) == '0)
+  `WF_ASSERT_COMB_IMPLIES(OwnerNotListed, entry_write_o && entry_owned, !entry_owner_listed)
+  `WF_ASSERT_COMB_IMPLIES(ForwardNotToRequester, res_o.fwd_valid, res_o.fwd_agent != op_i.agent)
+
+  // Stale writeback
+  `WF_ASSERT_COMB_IMPLIES(StalePutxKeepsEntry, commit_o && (op_i.op == REQ_PUTX) && !putx_owner,
+                          (res_o.cpl == CPL_WB_STALE) && (!entry_write_o || entry_kept))
+
+  // Broadcast mode
+  `WF_ASSERT_COMB_IMPLIES(BroadcastMissRecovers, broadcast_miss,
+                          !commit_o && (race_i || parked_i || (outcome == RES_NEED_RECOVER)))
+
+  // Way choice
+  `WF_ASSERT_COMB_IMPLIES(AllocationSkipsExcluded, entry_write_o && need_alloc,
+                          !excluded_i[entry_way_o] || !tags_i[entry_way_o].valid)
+  `WF_ASSERT_COMB_IMPLIES(VictimEligible, res_o.binv_valid, way_eligible)
+
+  // Lost-line count
+  `WF_ASSERT_COMB_IMPLIES(CountStaysAtMax, lost_count_i == LostCountMax,
+                          lost_count_o == LostCountMax)
+  `WF_ASSERT_COMB(
+      CountStepsByOne,
+      (lost_count_o == lost_count_i) || (lost_count_o == lost_count_i + lost_count_t'(1)) || (lost_count_o == lost_count_i - lost_count_t'(1)))
 
 endmodule

@@ -1,4 +1,6 @@
 // Filter row check: SECDED decode of every word, tag rebuild from parity, and the tag compare.
+`include "wf_assert.svh"
+
 module wf_sf_decode
   import wf_cfg_pkg::*;
   import wf_pkg::*;
@@ -223,6 +225,23 @@ module wf_sf_decode
       err_word_o     = ECC_WORD_PARITY;
       err_syndrome_o = 8'(parity_syn);
     end
+  end
+
+  // ASSERTIONS
+  // Two clean ways never carry one valid tag, so at most one way hits.
+  `WF_ASSERT_COMB(HitOnCleanTag, (hit_o & ~tag_clean_o) == '0)
+  `WF_ASSERT_COMB(OneHitWay, (hit_o & (hit_o - way_mask_t'(1))) == '0)
+  `WF_ASSERT_COMB_IMPLIES(CleanRowNeedsNoFix, !fix_o,
+                          (ue_ways_o == '0) && (tag_clean_o == '1) && !err_valid_o)
+  `WF_ASSERT_COMB_IMPLIES(ParityLossSaturates, parity_ue, lost_count_o == LostCountMax)
+  `WF_ASSERT_COMB_IMPLIES(UncorrectableReported, (ue_ways_o != '0) || parity_ue,
+                          err_valid_o && (err_cls_o == ERR_SF_UE))
+
+  for (genvar way = 0; way < SfWays; way++) begin : g_check
+    `WF_ASSERT_COMB_IMPLIES(HitWayMatches, hit_o[way],
+                            tags_o[way].valid && !tags_o[way].lost && (tags_o[way].tag == tag_i))
+    `WF_ASSERT_COMB_IMPLIES(LostWayUnknown, tags_o[way].valid && tags_o[way].lost,
+                            states_o[way].state == SF_UNKNOWN)
   end
 
 endmodule

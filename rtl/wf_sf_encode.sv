@@ -1,4 +1,6 @@
 // Row write data: parity word, SECDED encode and injection.
+`include "wf_assert.svh"
+
 module wf_sf_encode
   import wf_cfg_pkg::*;
   import wf_pkg::*;
@@ -87,5 +89,17 @@ module wf_sf_encode
       endcase
     end
   end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  int unsigned flips;
+  int unsigned flips_expected;
+
+  assign flips = $countones(tag_row_o ^ tag_clean) + $countones(state_row_o ^ state_clean);
+  assign flips_expected = (inj_double_i ? 2 : 1) * ((inj_word_i == ECC_WORD_PAIR) ? 2 : 1);
+`endif
+
+  `WF_ASSERT_COMB_IMPLIES(CleanWithoutInjection, !inj_i, flips == 0)
+  `WF_ASSERT_COMB_IMPLIES(InjectionFlipCount, inj_i, flips == flips_expected)
 
 endmodule

@@ -1,4 +1,6 @@
 // Sharer field codec: exact vector in the small build, four pointers or a coarse vector in the large.
+`include "wf_assert.svh"
+
 module wf_sharer_codec
   import wf_cfg_pkg::*;
   import wf_pkg::*;
@@ -159,5 +161,72 @@ module wf_sharer_codec
     end
 
   end
+
+  // ASSERTIONS
+  // The checks read the field by their own decode, so that expand_o is checked as well.
+`ifndef SYNTHESIS
+  localparam int unsigned CheckPtrW = 1 + AgentW;
+  typedef logic [CheckPtrW-1:0] check_ptr_t;
+
+  function automatic check_ptr_t pointer(sharer_t field, int unsigned k);
+    return check_ptr_t'(field >> (k * CheckPtrW));
+  endfunction
+
+  // The decode uses no branch on the field, so an unknown field gives an unknown result.
+  function automatic agent_mask_t holders(sharer_t field);
+    agent_mask_t mask;
+    logic        coarse_bit;
+    logic        pointed;
+    check_ptr_t  ptr;
+    if (!LargeBuild) begin
+      return agent_mask_t'(field);
+    end
+    coarse_bit = field[SharerW-1];
+    for (int unsigned agent = 0; agent < NumAgents; agent++) begin
+      pointed = 1'b0;
+      for (int unsigned k = 0; k < NumSharerPtrs; k++) begin
+        ptr = pointer(field, k);
+        pointed = pointed | (ptr[AgentW] & (ptr[AgentW-1:0] == agent_t'(agent)));
+      end
+      mask[agent] = (coarse_bit & field[agent/(NumAgents/CoarseW)]) | (!coarse_bit & pointed);
+    end
+    return mask;
+  endfunction
+
+  // No agent in two pointers, and no pointer bits left over in a coarse field
+  function automatic logic well_formed(sharer_t field);
+    logic       twice;
+    logic       leftover;
+    check_ptr_t first;
+    check_ptr_t second;
+    if (!LargeBuild) begin
+      return 1'b1;
+    end
+    twice = 1'b0;
+    for (int unsigned j = 0; j < NumSharerPtrs; j++) begin
+      for (int unsigned k = j + 1; k < NumSharerPtrs; k++) begin
+        first = pointer(field, j);
+        second = pointer(field, k);
+        twice  = twice | (first[AgentW] & second[AgentW] & (first[AgentW-1:0] == second[AgentW-1:0]));
+      end
+    end
+    leftover = |(field & ~(sharer_t'(1) << (SharerW - 1)) & ~sharer_t'({CoarseW{1'b1}}));
+    return (field[SharerW-1] & !leftover) | (!field[SharerW-1] & !twice);
+  endfunction
+
+  agent_mask_t agent_bit;
+
+  assign agent_bit = agent_mask_t'(1) << agent_i;
+`endif
+
+  `WF_ASSERT_COMB(ExpandMatchesField, expand_o == holders(sharers_i))
+  `WF_ASSERT_COMB(AddCovers, ((holders(sharers_i) | agent_bit) & ~holders(add_o)) == '0)
+  `WF_ASSERT_COMB(RemoveKeepsOthers, (holders(sharers_i) & ~agent_bit & ~holders(remove_o)) == '0)
+  `WF_ASSERT_COMB_IMPLIES(RemoveClearsListed, listed_o, (holders(remove_o) & agent_bit) == '0)
+  `WF_ASSERT_COMB_IMPLIES(ListedIsHolder, listed_o, (expand_o & agent_bit) != '0)
+  `WF_ASSERT_COMB(EncodeCovers, (mask_i & ~holders(encode_o)) == '0)
+  `WF_ASSERT_COMB(EncodeWellFormed, well_formed(encode_o))
+  `WF_ASSERT_COMB_IMPLIES(AddWellFormed, well_formed(sharers_i), well_formed(add_o))
+  `WF_ASSERT_COMB_IMPLIES(RemoveWellFormed, well_formed(sharers_i), well_formed(remove_o))
 
 endmodule
