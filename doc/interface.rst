@@ -468,8 +468,8 @@ The address is the full PA of the line with bits [5:0] zero.
 * A BRESP other than OKAY is logged, and the line is written once more with WUSER poison. A later write of the same line is not issued until that rewrite's B response.
 * RID and BID must name an issued read or be 0 for writes, and read data of different IDs may
   interleave.
-* ``m_axi_rready_o`` and ``m_axi_bready_o`` are high whenever the slice is out of reset and
-  initialized.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` rise in the cycle after the initialization sweep ends
+  and stay high until the next reset.
 
 Errors, timeouts and recovery
 -----------------------------

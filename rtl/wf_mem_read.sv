@@ -9,6 +9,7 @@ module wf_mem_read
     input logic      clk_i,
     input logic      rst_ni,
     input slice_id_t slice_id_i,
+    input logic      init_done_i,
 
     // READ REQUESTS
     input  logic        ar_valid_i,
@@ -110,7 +111,7 @@ module wf_mem_read
       r_ready_q <= 1'b0;
       r_valid_q <= 1'b0;
     end else begin
-      r_ready_q <= 1'b1;
+      r_ready_q <= init_done_i;
       r_valid_q <= m_axi_rvalid_i && r_ready_q;
     end
   end

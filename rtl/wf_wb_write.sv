@@ -11,6 +11,7 @@ module wf_wb_write
     input logic      clk_i,
     input logic      rst_ni,
     input slice_id_t slice_id_i,
+    input logic      init_done_i,
 
     // WRITE REQUESTS
     input  logic                     wr_valid_i,
@@ -212,7 +213,7 @@ module wf_wb_write
       b_valid_q <= 1'b0;
       b_error_q <= 1'b0;
     end else begin
-      b_ready_q <= 1'b1;
+      b_ready_q <= init_done_i;
       b_valid_q <= m_axi_bvalid_i && b_ready_q;
       b_error_q <= m_axi_bresp_i != AxiRespOkay;
     end
