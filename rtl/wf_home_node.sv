@@ -529,4 +529,140 @@ module wf_home_node
     .rcv_start_i            (qry_start_valid)
   );
 
+  // PORT ASSERTIONS
+  // Checks of inputs state what the fabric, the memory and the APB master owe the slice.
+`ifndef SYNTHESIS
+  localparam int unsigned FabricCreditW = 9;
+  localparam int unsigned HomeCreditW = 5;
+  localparam int unsigned MaxFabricCredits = 255;
+
+  typedef logic [FabricCreditW-1:0] fabric_credit_t;
+  typedef logic [HomeCreditW-1:0] home_credit_t;
+
+  // Credits held by the slice (SNP, DAT out) and by the fabric (REQ, DAT in)
+  fabric_credit_t snp_credits_q;
+  fabric_credit_t dat_out_credits_q;
+  home_credit_t   req_read_credits_q;
+  home_credit_t   req_wb_credits_q;
+  home_credit_t   dat_in_credits_q;
+  home_credit_t   req_read_credits_d;
+  home_credit_t   req_wb_credits_d;
+  home_credit_t   dat_in_credits_d;
+  logic           req_read;
+  logic           req_wb;
+  logic           w_last_due_q;
+  logic           quiet;
+  logic           any_valid;
+  logic           any_accept;
+  logic           ar_line;
+  logic           aw_line;
+  logic           init_seen_q;  // the sweep ended before this cycle
+
+  assign req_wb   = req_valid_i && (req_i.op == REQ_PUTX);
+  assign req_read = req_valid_i && (req_i.op != REQ_PUTX);
+
+  assign req_read_credits_d = req_read_credits_q + home_credit_t'(req_crd_rtn_o[CLASS_READ]) -
+      home_credit_t'(req_read);
+  assign req_wb_credits_d = req_wb_credits_q + home_credit_t'(req_crd_rtn_o[CLASS_WB]) -
+      home_credit_t'(req_wb);
+  assign dat_in_credits_d = dat_in_credits_q + home_credit_t'(dat_in_crd_rtn_o) -
+      home_credit_t'(dat_in_valid_i);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_credits_q      <= '0;
+      dat_out_credits_q  <= '0;
+      req_read_credits_q <= '0;
+      req_wb_credits_q   <= '0;
+      dat_in_credits_q   <= '0;
+      w_last_due_q       <= 1'b0;
+      init_seen_q        <= 1'b0;
+    end else begin
+      init_seen_q <= init_done;
+      snp_credits_q <= snp_credits_q + fabric_credit_t'(snp_crd_i) - fabric_credit_t'(snp_valid_o);
+      dat_out_credits_q <= dat_out_credits_q + fabric_credit_t'(dat_out_crd_i) -
+          fabric_credit_t'(dat_out_valid_o);
+      req_read_credits_q <= req_read_credits_d;
+      req_wb_credits_q <= req_wb_credits_d;
+      dat_in_credits_q <= dat_in_credits_d;
+      if (m_axi_wvalid_o && m_axi_wready_i) begin
+        w_last_due_q <= !w_last_due_q;
+      end
+    end
+  end
+
+  assign quiet = !rst_n || !init_done;
+  assign any_valid = snp_valid_o || rsp_out_valid_o || dat_out_valid_o || m_axi_arvalid_o ||
+      m_axi_awvalid_o || m_axi_wvalid_o;
+  assign any_accept = m_axi_rready_o || m_axi_bready_o || (req_crd_rtn_o != '0) || dat_in_crd_rtn_o;
+  assign ar_line = (m_axi_arlen_o == AxiLen) && (m_axi_arsize_o == AxiSize) &&
+      (m_axi_arburst_o == AxiBurstIncr) && (m_axi_araddr_o[LineOffsetW-1:0] == '0);
+  assign aw_line = (m_axi_awid_o == '0) && (m_axi_awlen_o == AxiLen) && (m_axi_awsize_o == AxiSize) &&
+      (m_axi_awburst_o == AxiBurstIncr) && (m_axi_awaddr_o[LineOffsetW-1:0] == '0);
+`endif
+
+  // Reset and initialization sweep, checked from the release of rst_ni
+  `WF_ASSERT_NEVER(ValidBeforeInit, quiet && any_valid, clk_i, rst_ni)
+  `WF_ASSERT_NEVER(AcceptBeforeInit, quiet && any_accept, clk_i, rst_ni)
+  `WF_ASSERT_NEVER(ApbReadyInReset, !rst_n && apb_pready_o, clk_i, rst_ni)
+  `WF_ASSERT_IMPLIES(AxiReadyAfterInit, init_seen_q, m_axi_rready_o && m_axi_bready_o, clk_i, rst_n)
+  `WF_ASSERT_KNOWN(ValidsKnown,
+                   {snp_valid_o, rsp_out_valid_o, dat_out_valid_o, m_axi_arvalid_o,
+                    m_axi_awvalid_o, m_axi_wvalid_o, req_crd_rtn_o, dat_in_crd_rtn_o},
+                   clk_i, rst_ni)
+
+  // Credits
+  `WF_ASSERT_NEVER(SnpWithoutCredit, snp_valid_o && (snp_credits_q == '0), clk_i, rst_n)
+  `WF_ASSERT_NEVER(DatOutWithoutCredit, dat_out_valid_o && (dat_out_credits_q == '0), clk_i, rst_n)
+  `WF_ASSERT_NEVER(SnpCreditAboveLimit, snp_crd_i && !snp_valid_o &&
+                   (snp_credits_q >= fabric_credit_t'(MaxFabricCredits)), clk_i, rst_n)
+  `WF_ASSERT_NEVER(DatOutCreditAboveLimit, dat_out_crd_i && !dat_out_valid_o &&
+                   (dat_out_credits_q >= fabric_credit_t'(MaxFabricCredits)), clk_i, rst_n)
+  `WF_ASSERT_NEVER(ReqReadWithoutCredit, req_read && (req_read_credits_q == '0), clk_i, rst_n)
+  `WF_ASSERT_NEVER(ReqWbWithoutCredit, req_wb && (req_wb_credits_q == '0), clk_i, rst_n)
+  `WF_ASSERT_NEVER(DatInWithoutCredit, dat_in_valid_i && (dat_in_credits_q == '0), clk_i, rst_n)
+  `WF_ASSERT(ReqReadCreditLimit, req_read_credits_d <= home_credit_t'(wf_cfg_pkg::ReqReadCredits),
+             clk_i, rst_n)
+  `WF_ASSERT(ReqWbCreditLimit, req_wb_credits_d <= home_credit_t'(wf_cfg_pkg::ReqWbCredits),
+             clk_i, rst_n)
+  `WF_ASSERT(DatInCreditLimit, dat_in_credits_d <= home_credit_t'(wf_cfg_pkg::DatInCredits),
+             clk_i, rst_n)
+
+  // AXI channels
+  `WF_ASSERT(ArHeld, m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o && $stable(
+             {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o}),
+             clk_i, rst_n)
+  `WF_ASSERT(AwHeld, m_axi_awvalid_o && !m_axi_awready_i |=> m_axi_awvalid_o && $stable(
+             {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o}),
+             clk_i, rst_n)
+  `WF_ASSERT(WHeld, m_axi_wvalid_o && !m_axi_wready_i |=> m_axi_wvalid_o && $stable(
+             {m_axi_wdata_o, m_axi_wstrb_o, m_axi_wlast_o, m_axi_wuser_o}), clk_i, rst_n)
+  `WF_ASSERT(RHeld, m_axi_rvalid_i && !m_axi_rready_o |=> m_axi_rvalid_i && $stable(
+             {m_axi_rid_i, m_axi_rdata_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_ruser_i}),
+             clk_i, rst_n)
+  `WF_ASSERT(BHeld, m_axi_bvalid_i && !m_axi_bready_o |=> m_axi_bvalid_i && $stable(
+             {m_axi_bid_i, m_axi_bresp_i}), clk_i, rst_n)
+  `WF_ASSERT_IMPLIES(ArLineBurst, m_axi_arvalid_o, ar_line, clk_i, rst_n)
+  `WF_ASSERT_IMPLIES(AwLineBurst, m_axi_awvalid_o, aw_line, clk_i, rst_n)
+  `WF_ASSERT_IMPLIES(WBeat, m_axi_wvalid_o,
+                     (m_axi_wstrb_o == '1) && (m_axi_wlast_o == w_last_due_q), clk_i, rst_n)
+
+  // APB, with the master's rules on the inputs and the slave's on the outputs
+  `WF_ASSERT_NEVER(ApbEnableWithoutSelect, apb_penable_i && !apb_psel_i, clk_i, rst_ni)
+  `WF_ASSERT(ApbSetupThenAccess, apb_psel_i && !apb_penable_i |=> apb_psel_i && apb_penable_i &&
+             $stable({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i}),
+             clk_i, rst_ni)
+  `WF_ASSERT(ApbAccessHeld, apb_psel_i && apb_penable_i && !apb_pready_o |=> apb_psel_i &&
+             apb_penable_i &&
+             $stable({apb_pwrite_i, apb_paddr_i, apb_pwdata_i, apb_pstrb_i, apb_pprot_i}),
+             clk_i, rst_ni)
+  `WF_ASSERT(ApbAccessAfterSetup, apb_penable_i |-> $past(
+             apb_psel_i && !(apb_penable_i && apb_pready_o)), clk_i, rst_ni)
+  `WF_ASSERT_NEVER(ApbErrorOutsideCompletion,
+                   apb_pslverr_o && !(apb_psel_i && apb_penable_i && apb_pready_o), clk_i, rst_ni)
+  `WF_ASSERT(ApbReadyStays, apb_pready_o |=> apb_pready_o, clk_i, rst_ni)
+  `WF_ASSERT_KNOWN(ApbReadDataKnown,
+                   (apb_psel_i && apb_penable_i && apb_pready_o && !apb_pwrite_i) ?
+                   apb_prdata_o : '0, clk_i, rst_ni)
+
 endmodule
