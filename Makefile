@@ -64,7 +64,7 @@ ifeq ($(filter verilator $(FLOW_SIMULATORS),$(SIM)),)
 $(error SIM must be one of: verilator $(FLOW_SIMULATORS))
 endif
 
-.PHONY: all lint elab test test-results synth model check-tools FORCE
+.PHONY: all lint elab test test-results synth formal model check-tools FORCE
 all: lint test elab
 
 # LINT
@@ -166,6 +166,12 @@ MUTANT_JOBS ?= 3
 .PHONY: mutants
 mutants:
 	python3 scripts/mutants.py run --jobs $(MUTANT_JOBS)
+
+# FORMAL PROOFS
+# Every dv/formal/NAME.sby runs in build/formal/NAME, and the target fails unless each one passes.
+FORMAL_JOBS ?= 4
+formal:
+	python3 scripts/formal.py --jobs $(FORMAL_JOBS)
 
 # OTHER
 model:
