@@ -64,6 +64,7 @@ simulation and lint; synthesis takes the macros from their libraries.
 - `doc/architecture.rst`: units, pipeline, RAMs and budgets.
 - `doc/design_review.rst`: review findings with their fixes and covering tests.
 - `doc/model_pipeline.rst` and `doc/model_messages.rst`: the protocol models and their results.
+- `doc/formal.rst`: the formal proofs, their sizes and modes.
 - `tools/README.rst`: which tool runs each step.
 
 ## Use
@@ -93,6 +94,9 @@ make lint test elab
 - `make perf`: the latency, throughput and error-rate runs of `dv/perf.txt`, each failing below
   its target, with the figures printed.
 - `make synth`: synthesis of both builds at the slow corner, reports in `build/synth/`.
+- `make formal`: the SymbiYosys proofs of `dv/formal/`, `FORMAL_JOBS` at a time (4 by default).
+  It prints one line per proof with its mode and result and `N passed, N failed`, and fails unless
+  every proof passes.
 - `make model`: the rumur protocol models (outside CI; Debian package `rumur`, about 25 minutes on
   8 cores).
 
