@@ -36,7 +36,28 @@ function bit wf_tb_env::build_cov(string test);
       expected_errors = (1 << ClsTimeout) | (1 << ClsDatDrop);
       cmd(CMD_DBG_CHECK);
     end
-      default: return 0;
+      "timeout_fwd_x": begin
+      // d owns the line in M and never answers FWD_X. The GETX gets memory data marked
+      // poisoned with grant M, and a later read of the line is poisoned as well.
+      apb_w(RegSnpTimeout, 32'd200);
+      agent_cfg(d, AG_LATE_DELAY, 800);
+      req(d, REQ_GETX, line);
+      agent_cfg(d, AG_MUTE_SNP, 32'h02);
+      req(r, REQ_GETX, line, 0);
+      cmd(CMD_EXPECT_STATE, r, 0, line, int'(ST_M));
+      cmd(CMD_EXPECT_POISON, r, 0, line, 1);
+      poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+      apb_r(reg_cap(ClsTimeout, 1), d, 32'h3F);
+      cmd(CMD_MARK_FAILED, d);
+      req(y, REQ_GETS, line, 0);
+      cmd(CMD_EXPECT_POISON, y, 0, line, 1);
+      wait_cycles(900);
+      quiet_point();
+      apb_cmd(CMD_APB_MIN, reg_count(ClsRspDrop), 1);
+      expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
+      cmd(CMD_DBG_CHECK);
+    end
+    default: return 0;
   endcase
   return 1;
 endfunction
