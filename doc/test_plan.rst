@@ -226,17 +226,17 @@ Errors, timeouts and recovery
      - ``timeout_fwd_s``, ``timeout_fwd_x``, ``timeout_inv``, ``timeout_binv``,
        ``timeout_query``
    * - Writeback data and COMP_ACK timeouts
-     - ``top_timeout_wb_data``, ``top_binv_late_data``, ``top_timeout_comp_ack``,
+     - ``top_timeout_wb_data``, ``top_timeout_binv_data``, ``top_timeout_comp_ack``,
        ``top_timeout_comp_ack_own``
      - ``timeout_wb_data``, ``timeout_binv_data``, ``timeout_comp_ack_cw``,
        ``timeout_comp_ack_tracker``
    * - Failed requester, failed owner
      - ``top_failed_requester``, ``top_failed_owner``, ``top_fail_random``,
        ``top_ack_fail_fwd``, ``top_binv_answer_after_fail``
-     - ``cg_protocol.row.gets_other_failed``, ``cg_protocol.row.getx_other_failed``,
-       ``FailedAnswerTaken_C``
+     - ``cg_protocol.row.gets_other_failed``, ``cg_protocol.row.getx_other_failed``
    * - Dropped responses, COMP_ACK and DAT-in source checks
-     - ``top_timeout_*`` (late answers), ``top_comp_ack_wrap``
+     - ``top_timeout_*`` (late answers), ``top_comp_ack_wrap``, ``top_cack_unexpected``,
+       ``top_dat_in_wrong_agent``
      - ``race.fail_before_ack_fwd``, ``race.binv_data_after_other_fail``
    * - Filter ECC by word kind
      - ``top_ce_words``, ``top_ue_state_m_line``, ``top_ue_tag_one``, ``top_ue_tag_two``,
@@ -246,10 +246,7 @@ Errors, timeouts and recovery
      - ``top_ue_state_scrub``, ``top_scrub_meet``, ``top_all_lost``, ``top_rcv_queue_held``,
        ``top_timeout_query``, ``top_timeout_query_no_owner``
      - ``query_owner``, ``query_no_owner``, ``recovery_queue_full``,
-       ``recovery_post_refused``, ``RcvFullDrop_C``, ``RcvMerge_C``
-   * - Error events lost at a merge
-     - ``top_dmg_random_*``, ``top_fail_random``
-     - ``EventLost_C``, ``ErrEventLost_C``
+       ``recovery_post_refused``
 
 Design review
 -------------
@@ -306,7 +303,7 @@ that show each row's case was reached are:
    * - 22
      - ``race.handoff_from_binv``
    * - 24
-     - ``race.binv_data_after_other_fail``, ``FailedAnswerTaken_C``
+     - ``race.binv_data_after_other_fail``
    * - 25
      - ``race.putx_rebuild_fwd_s``
    * - 26, 37
@@ -320,7 +317,16 @@ that show each row's case was reached are:
    * - 33
      - ``alloc_error``
    * - 34
-     - none; the DAT-in source check is covered only by its assertion
+     - none; ``top_dat_in_wrong_agent`` checks the DAT-in source at the ports
+   * - 38, 41
+     - none; ``top_cack_unexpected`` and ``top_comp_ack_wrap`` check the COMP_ACK drops at the
+       registers
+   * - 39, 40
+     - ``timeout_comp_ack_cw``, ``credit_dat_out_empty``
+   * - 42
+     - ``timeout_wb_data``, ``timeout_binv_data``
+   * - 43
+     - none (no test yet)
 
 Cover points
 ------------
@@ -392,10 +398,10 @@ Cover points
    * - ``cg_apb.read.*``, ``cg_apb.write.*``, ``cg_apb.error.read``, ``cg_apb.error.write``
      - every register of the map is read and written (a write to a read-only register must
        change nothing), and an access ends with PSLVERR
-   * - ``EventLost_C``, ``ErrEventLost_C``, ``RcvMerge_C``, ``RcvFullDrop_C``,
-       ``FailedAnswerTaken_C``
-     - the design's own covers: an error event lost at a merge, a recovery post merged or
-       refused, an answer taken from an agent declared failed after its snoop left
+
+The covers that the RTL declares itself (``WF_COVER``) are printed with their counts as design
+covers, but they are not counted, because some of them mark single-cycle windows found by the
+proofs that no test aims at.
 
 The register bins follow the register map, one per register, and one per class for the
 counter and capture registers:

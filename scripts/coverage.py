@@ -15,7 +15,8 @@ RACE = re.compile(r"^race cover (\w+) (\d+)$")
 PLAN_NAME = re.compile(r"``([A-Za-z][A-Za-z0-9_.]*)``")
 INDEX = re.compile(r"\[\d+\]$")
 ARM_KINDS = {"if", "else", "elsif", "case"}
-COVER_FILES = ("rtl/*.sv", "dv/tb/wf_tb_cover*.sv")
+COVER_FILES = ("dv/tb/wf_tb_cover*.sv",)
+DESIGN_FILES = ("rtl/*.sv",)
 
 
 class CoverageError(Exception):
@@ -150,14 +151,14 @@ def code_coverage(merged, root, rules):
     return lines, arms
 
 
-def cover_points(merged, root):
+def cover_points(merged, root, patterns):
     points = {}
     for text, count in merged.items():
         fields = parse_point(text, "merged data")
         if fields["t"] not in ("user", "covergroup"):
             continue
         file = relative(fields["f"], root)
-        if not any(fnmatch.fnmatch(file, pattern) for pattern in COVER_FILES):
+        if not any(fnmatch.fnmatch(file, pattern) for pattern in patterns):
             continue
         if fields["t"] == "user":
             name = fields.get("o", "")
@@ -253,7 +254,9 @@ def main():
                 print(f"unreached {kind} {file}:{number}: {source_line(cache, root, file, number)}")
 
     # COVER POINTS
-    points = cover_points(merged, root)
+    for name, count in sorted(cover_points(merged, root, DESIGN_FILES).items()):
+        print(f"design cover {name} {count} (not counted)")
+    points = cover_points(merged, root, COVER_FILES)
     for name, count in race_counters(sorted((run / "logs").glob("*.log"))).items():
         points[f"race.{name}"] = count
     planned = set(PLAN_NAME.findall(Path(args.plan).read_text()))

@@ -65,6 +65,8 @@ simulation and lint; synthesis takes the macros from their libraries.
 - `doc/design_review.rst`: review findings with their fixes and covering tests.
 - `doc/model_pipeline.rst` and `doc/model_messages.rst`: the protocol models and their results.
 - `doc/formal.rst`: the formal proofs, their sizes and modes.
+- `doc/test_plan.rst`: features, protocol rows, meeting points, errors and review rows mapped to
+  their tests and cover points, and how `make coverage` counts them.
 - `tools/README.rst`: which tool runs each step.
 
 ## Use
@@ -97,11 +99,19 @@ make lint test elab
 - `make formal`: the SymbiYosys proofs of `dv/formal/`, `FORMAL_JOBS` at a time (4 by default).
   It prints one line per proof with its mode and result and `N passed, N failed`, and fails unless
   every proof passes.
+- `make coverage`: the test list of `make test`, run once in Verilator with line, branch and user
+  coverage. It prints the test results and `N passed, N failed` as `make test` does, then the
+  merged line and branch figures per RTL file and in total, and the count of every cover point of
+  `doc/test_plan.rst`. It fails on a failed test, below 90% of the lines or of the branches of
+  `rtl/`, on a cover point at zero and on a test that left no coverage data. Exclusions stand in
+  `dv/coverage_exclusions.txt` with their reasons. `COVERAGE_WORST=N` also lists the unreached
+  lines and branches of the N least covered files, and `build/coverage/coverage.info` holds the
+  merged data for lcov.
 - `make model`: the rumur protocol models (outside CI; Debian package `rumur`, about 25 minutes on
   8 cores).
 
-CI runs `make lint test elab`, then `make test SIM=verilator`, which runs the same tests in
-Verilator, and then `make mutants`.
+CI runs `make lint test elab`, then `make coverage`, which runs the same tests in Verilator, and
+then `make mutants`.
 
 ## Measured results
 
@@ -177,4 +187,3 @@ before any buffering. No layout has been run.
   of that tracker's writeback data, so an agent that sends it and then no data leaves the tracker
   waiting for good (`doc/formal.rst`, findings).
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
-- Line and branch coverage and the formal proofs are not built.
