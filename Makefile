@@ -40,14 +40,14 @@ test_model = $(call model_dir,$($(1).bench),$($(1).build))
 
 # COVERAGE
 # A coverage run builds its own models in their own folder, and each test writes one data file.
-# Its run-once code (constructors and the registration of every coverage point) is compiled
-# without optimization, because at -O2 it takes most of the build time.
+# Its tests are short and its models large, so the model is compiled at -O1 and its run-once code
+# (constructors and the registration of every coverage point) without optimization.
 VERILATOR_OPT := -CFLAGS -O2
 COVERAGE ?=
 ifneq ($(COVERAGE),)
 SIM_DIR := $(BUILD_DIR)/coverage
 VERILATOR_OPT := --coverage-line --coverage-user dv/coverage.vlt \
-  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_SLOW=-O0
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 coverage_args = +verilator+coverage+file+$(SIM_DIR)/data/$(1).dat
 endif
 

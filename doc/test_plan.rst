@@ -43,8 +43,8 @@ Features
      - Tests
      - Cover points
    * - Credit-based channels, two RSP-in lanes, data in two beats
-     - ``top_smoke``, ``top_random``, ``top_random_bp_1`` to ``_3``, ``top_throughput``,
-       ``top_large_random_bp``
+     - ``top_smoke``, ``top_random``, ``top_random_bp_1`` to ``_3``, ``top_random_stall``,
+       ``top_wb_class_stall``, ``top_throughput``, ``top_large_random_bp``
      - the ``credit_*`` points
    * - Hazard CAM, wait queue and atomic hand-off, hand-off tracker
      - ``top_hot_lines``, ``top_handoff_deadlock``, ``top_binv_waiter_hold``,
@@ -191,10 +191,10 @@ Meeting points
    * - Full wait queue, full class FIFO
      - ``top_handoff_deadlock``, ``top_hot_lines``
      - ``wait_queue_full``, ``race.wait_queue_full``, ``credit_req_read_empty``,
-       ``credit_req_wb_empty``
+       ``credit_req_wb_empty`` (``top_wb_class_stall``)
    * - No completion-wait entry free
      - ``top_set_all_held``, ``top_timeout_comp_ack_own``
-     - ``pool_cw_empty``, ``timeout_comp_ack_tracker``
+     - ``pool_cw_empty``, ``timeout_comp_ack_tracker``, ``race.cack_epoch_step``
    * - Back-invalidation trackers all busy
      - ``top_binv_all_busy``, ``top_binv_busy_waiters``
      - ``race.binv_wait_pool_full``, ``race.binv_from_general``, ``race.waiter_holds_binv_line``,
@@ -386,12 +386,13 @@ Cover points
        or a COMP_ACK times out in a tracker (no completion-wait entry was free) or in a
        completion-wait entry
    * - ``credit_req_read_empty``, ``credit_req_read_full``, ``credit_req_wb_empty``,
-       ``credit_req_wb_full``, ``credit_dat_in_empty``, ``credit_dat_in_full``,
-       ``credit_snp_empty``, ``credit_snp_full``, ``credit_dat_out_empty``,
-       ``credit_dat_out_full``
-     - the sender of the class holds none of its credits, or all of them; the fabric sends REQ
+       ``credit_req_wb_full``, ``credit_dat_in_full``, ``credit_snp_empty``,
+       ``credit_snp_full``, ``credit_dat_out_empty``, ``credit_dat_out_full``
+     - the sender of the class holds none of its credits, or all of them. The fabric sends REQ
        and DAT in, the home sends SNP and DAT out, and the fabric's SNP and DAT-out grant is the
-       most the home has held
+       most the home has held. DAT in has no empty point, because the home returns each DAT-in
+       credit three cycles after its beat whatever its buffers hold, so the fabric always keeps
+       at least five of its eight credits
    * - ``axi_ar_backpressure``, ``axi_aw_backpressure``, ``axi_w_backpressure``,
        ``axi_read_error``, ``axi_read_poison``, ``axi_write_error``
      - AR, AW or W waits for its ready, R returns an error or poison, B returns an error

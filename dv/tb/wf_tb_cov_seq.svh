@@ -57,6 +57,29 @@ function bit wf_tb_env::build_cov(string test);
       expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
       cmd(CMD_DBG_CHECK);
     end
+    "wb_class_stall": begin
+      // Reads of lines whose owners answer FWD_S late take every general tracker, so eight
+      // PUTX then wait in the WB class and the fabric is left without a WB credit.
+      int reads;
+      reads = NumGenTrk + 4;
+      for (int k = 0; k < reads; k++) cmd(CMD_REQ, 1 + k % 4, int'(REQ_GETX), ln(3100 + k, 400 + k), 1);
+      for (int a = 0; a < ReqWbCredits; a++)
+      cmd(CMD_REQ, 5 + a, int'(REQ_GETX), ln(3200 + a, 450 + a), 1);
+      quiet_point();
+      for (int a = 1; a <= 4; a++) begin
+        agent_cfg(a, AG_SNP_DELAY, 400);
+        script[$].line = 8'h01;
+      end
+      for (int k = 0; k < reads; k++)
+      cmd(CMD_REQ, 5 + k % (NumAgents - 5), int'(REQ_GETS), ln(3100 + k, 400 + k), 0);
+      wait_cycles(40);
+      for (int a = 0; a < ReqWbCredits; a++)
+      cmd(CMD_REQ, 5 + a, int'(REQ_PUTX), ln(3200 + a, 450 + a), 0);
+      quiet_point();
+      expect_row("gets_em_x", reads);
+      expect_row("putx_em_r", ReqWbCredits);
+      cmd(CMD_DBG_CHECK);
+    end
     default: return 0;
   endcase
   return 1;

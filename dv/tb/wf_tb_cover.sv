@@ -231,7 +231,9 @@ module wf_tb_cover
   // The sender of REQ and DAT in is the fabric, and of SNP and DAT out the home. A class is empty
   // when its sender holds no credit and full when the sender holds every credit of the class. The
   // fabric grants all its SNP and DAT-out credits after reset, so the most the home has held is
-  // the class size. Empty counts only once the class was full since reset.
+  // the class size. Empty counts only once the class was full since reset. DAT in has no empty
+  // point, because the home returns each DAT-in credit a fixed three cycles after its beat, so
+  // the fabric always keeps at least five of its eight.
   int  req_credits   [NumReqClasses];
   int  dat_in_credits;
   int  snp_credits;
@@ -239,7 +241,6 @@ module wf_tb_cover
   int  dat_out_credits;
   int  dat_out_most;
   logic [NumReqClasses-1:0] req_filled;
-  logic dat_in_filled;
   logic req_class;
 
   assign req_class = req_i.op == REQ_PUTX;
@@ -249,7 +250,6 @@ module wf_tb_cover
       req_credits     <= '{default: 0};
       req_filled      <= '0;
       dat_in_credits  <= 0;
-      dat_in_filled   <= 1'b0;
       snp_credits     <= 0;
       snp_most        <= 0;
       dat_out_credits <= 0;
@@ -262,7 +262,6 @@ module wf_tb_cover
       if (req_credits[CLASS_READ] == ReqReadCredits) req_filled[CLASS_READ] <= 1'b1;
       if (req_credits[CLASS_WB] == ReqWbCredits) req_filled[CLASS_WB] <= 1'b1;
       dat_in_credits <= dat_in_credits + int'(dat_in_crd_rtn_i) - int'(dat_in_valid_i);
-      if (dat_in_credits == DatInCredits) dat_in_filled <= 1'b1;
       snp_credits <= snp_credits + int'(snp_crd_i) - int'(snp_valid_i);
       if (snp_credits > snp_most) snp_most <= snp_credits;
       dat_out_credits <= dat_out_credits + int'(dat_out_crd_i) - int'(dat_out_valid_i);
@@ -278,8 +277,6 @@ module wf_tb_cover
   cover property (@(posedge clk_i) active && req_filled[CLASS_WB] && req_credits[CLASS_WB] == 0);
   credit_req_wb_full :
   cover property (@(posedge clk_i) active && req_credits[CLASS_WB] == ReqWbCredits);
-  credit_dat_in_empty :
-  cover property (@(posedge clk_i) active && dat_in_filled && dat_in_credits == 0);
   credit_dat_in_full :
   cover property (@(posedge clk_i) active && dat_in_credits == DatInCredits);
   credit_snp_empty :

@@ -172,10 +172,9 @@ before any buffering. No layout has been run.
   DAT-in source check is covered only by its assertion (row 34). The epoch step of a tracker that
   waits for COMP_ACK itself when its COMP_ACK times out is reached by no test.
 - `top_rcv_queue_held` builds the recovery queue of held lines of design review row 31 and
-  shows that the refused request completes, but nothing at the ports or registers shows the queue
-  full when the post is refused. The test only sets up the order that makes it full (the scrubber
-  posts six UNKNOWN lines while the recovery tracker's QUERY is open), and a race counter has yet
-  to show the refused post.
+  shows that the refused request completes. Nothing at the ports or registers shows the queue
+  full when the post is refused, so the test itself cannot fail on it; the cover points
+  `recovery_queue_full` and `recovery_post_refused` of `make coverage` show that it was reached.
 - A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
   error completion, which needs none) is taken without a log entry, because the snoop unit does not
   check that the index is waiting for it. `top_cack_unexpected` and `top_large_cack_unexpected`
