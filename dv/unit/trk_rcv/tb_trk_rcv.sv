@@ -7,6 +7,7 @@ module tb_trk_rcv;
   localparam int unsigned PipeDepth = 3;
   localparam int unsigned ReadDelay = 5;
   localparam int unsigned AckDelay = 3;
+  localparam int unsigned AckWaitLimit = 8;
   localparam trk_mask_t RcvMask = trk_mask_t'(((64'd1 << NumRcvTrk) - 64'd1) << RcvTrkBase);
 
   // CLOCK AND RESET
@@ -67,6 +68,7 @@ module tb_trk_rcv;
   trk_mask_t snp_hold;
   trk_mask_t snp_done;
   logic [NumHomeIdx-1:0] comp_ack;
+  logic [NumHomeIdx-1:0] ack_wait;
   logic qry_start_valid;
   trk_t qry_start_trk;
   local_addr_t qry_start_addr;
@@ -184,6 +186,7 @@ module tb_trk_rcv;
       .snp_done_i       (snp_done),
       .snp_timeout_i    (snp_timeout),
       .comp_ack_i       (comp_ack),
+      .ack_wait_o       (ack_wait),
       .qry_start_valid_o(qry_start_valid),
       .qry_start_trk_o  (qry_start_trk),
       .qry_start_addr_o (qry_start_addr),
@@ -476,9 +479,15 @@ module tb_trk_rcv;
         dout_done[douts_done[0].trk] <= 1'b1;
         void'(douts_done.pop_front());
       end
+      // The snoop unit passes a COMP_ACK only to an index that waits for one, and an error
+      // completion needs none, so an ACK that finds no wait within a few cycles is dropped.
       if (acks.size() > 0 && acks[0].when <= cycle) begin
-        comp_ack[acks[0].idx] <= 1'b1;
-        void'(acks.pop_front());
+        if (ack_wait[acks[0].idx]) begin
+          comp_ack[acks[0].idx] <= 1'b1;
+          void'(acks.pop_front());
+        end else if (cycle > acks[0].when + AckWaitLimit) begin
+          void'(acks.pop_front());
+        end
       end
       if (wb_rsv_valid) begin
         rsv_seen.push_back('{cycle, wb_rsv_trk, wb_rsv_addr});
