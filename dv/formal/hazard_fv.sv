@@ -144,6 +144,26 @@ module wf_hazard_fv
   // is not held, so it is never the line of a slot with a way, of a victim, of a waiter that
   // holds its line or of a slot being released, whose line is held with its way or is not in
   // the filter.
+  // The recovery queue keeps its head line until ingress takes it.
+  logic        rcv_wait_q;
+  local_addr_t rcv_addr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcv_wait_q <= 1'b0;
+      rcv_addr_q <= '0;
+    end else begin
+      rcv_wait_q <= rcv_req_valid_i && !rcv_req_ready;
+      rcv_addr_q <= rcv_req_addr_i;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && rcv_wait_q) begin
+      assume (rcv_req_valid_i && rcv_req_addr_i == rcv_addr_q);
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       assume (32'(line_local(req_i.addr)) < NumLines && req_i.src == '0 && req_i.txn == '0);
