@@ -2,7 +2,9 @@
 module wf_tb_race_cover
   import wf_cfg_pkg::*;
   import wf_pkg::*;
-(
+#(
+    parameter int unsigned RcvDepth = 4  // entries of the recovery queue
+) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
     // requests and snoops
@@ -49,7 +51,13 @@ module wf_tb_race_cover
     // expired COMP_ACK waits and epochs of the tracker table
     input trk_mask_t                                  ack_expired_i,
     input logic          [   NumHomeIdx-1:0]          svc_load_i,
-    input epoch_t        [   NumHomeIdx-1:0]          epochs_i
+    input epoch_t        [   NumHomeIdx-1:0]          epochs_i,
+    // recovery queue
+    input logic                                       rcv_post_valid_i,
+    input local_addr_t                                rcv_post_addr_i,
+    input logic          [      RcvDepth-1:0]    rcv_queued_i,
+    input local_addr_t   [      RcvDepth-1:0]    rcv_queued_addr_i,
+    input logic                                       rcv_leave_i
 );
 
   // COUNTERS
@@ -95,6 +103,7 @@ module wf_tb_race_cover
     CntFailBeforeAckFwd,
     CntBinvDataAfterOtherFail,
     CntCackEpochStep,
+    CntRcvPostRefused,
     NumCounters
   } counter_e;
 
@@ -134,7 +143,8 @@ module wf_tb_race_cover
       "putx_rebuild_fwd_x",
       "fail_before_ack_fwd",
       "binv_data_after_other_fail",
-      "cack_epoch_step"
+      "cack_epoch_step",
+      "rcv_post_refused"
   };
 
   // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
@@ -397,6 +407,17 @@ module wf_tb_race_cover
       end
       if (stepped) count[CntCackEpochStep]++;
 
+      // REFUSED RECOVERY POSTS
+      // A post of a new line that finds every entry of the recovery queue taken, none leaving.
+      if (rcv_post_valid_i && (&rcv_queued_i) && !rcv_leave_i) begin
+        bit queued;
+        queued = 0;
+        for (int e = 0; e < RcvDepth; e++) begin
+          if (rcv_queued_addr_i[e] == rcv_post_addr_i) queued = 1;
+        end
+        if (!queued) count[CntRcvPostRefused]++;
+      end
+
       // HISTORY UPDATES
       if (req_valid_i && req_i.op inside {REQ_GETS, REQ_GETX, REQ_PUTX}) begin
         k = key(int'(req_i.src), line_local(req_i.addr));
@@ -566,5 +587,10 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .wq_way_valid_i   (u_req_ingress.u_wait_queue.way_valid_o),
     .ack_expired_i    (u_tracker_table.svc_err & ~u_tracker_table.svc_poison),
     .svc_load_i       (u_tracker_table.u_epochs.svc_load_i),
-    .epochs_i         (u_tracker_table.u_epochs.epochs_o)
+    .epochs_i         (u_tracker_table.u_epochs.epochs_o),
+    .rcv_post_valid_i (u_ras.u_rcv_queue.post_valid_i),
+    .rcv_post_addr_i  (u_ras.u_rcv_queue.post_addr_i),
+    .rcv_queued_i     (u_ras.u_rcv_queue.valid_q),
+    .rcv_queued_addr_i(u_ras.u_rcv_queue.addr_q),
+    .rcv_leave_i      (u_ras.u_rcv_queue.req_ready_i)
 );
