@@ -269,8 +269,9 @@ Findings
        dropped, so a refused post is always made again once the queue has room.
      - recovery unit bench ``trk_rcv_small`` and ``trk_rcv_large`` (wake on a dropped line);
        ``make model`` (pipeline model, stuck run, and a fault run without the wake that deadlocks);
-       ``top_rcv_queue_held`` builds the full queue of held lines at the top level, but the refused
-       post is not visible at the ports or registers and has no race counter yet.
+       ``top_rcv_queue_held`` builds the full queue of held lines at the top level, and its race
+       counter ``rcv_post_refused`` shows the refused post; the ``rcv_queue`` proof shows that a
+       post is refused only while the queue is full and nothing leaves.
    * - 32
      - A recovery tracker recovers a line whose failed agent held it in M. Every other agent
        answers I and the way is invalidated, so a later GETS reads stale memory without poison.
