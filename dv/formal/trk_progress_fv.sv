@@ -230,12 +230,23 @@ module wf_trk_progress_fv
     end
   end
 
+  // SNOOP UNIT
+  // The snoop unit accepts a COMP_ACK only while ack_wait_o is set and passes it on through its
+  // event register, so the entry sees it one cycle after that check.
+  logic ack_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_wait_q <= 1'b0;
+    end else begin
+      ack_wait_q <= ack_wait;
+    end
+  end
+
   // Grants come only for requests, and the timeout service, the release and the writeback
-  // buffer within Grant cycles. A snoop that is done stays done, writeback
-  // data arrives only with a writeback buffer entry reserved, and DAT out is done only after it
-  // was sent. No COMP_ACK arrives for a back-
-  // invalidation or a PUTX, because such an ACK stops the timeout of the writeback data (see
-  // the proof notes). The contracts of the entry's own assertions hold.
+  // buffer within Grant cycles. A snoop that is done stays done, writeback data arrives only
+  // with a writeback buffer entry reserved, and DAT out is done only after it was sent. The
+  // contracts of the entry's own assertions hold.
   always_comb begin
     if (rst_ni) begin
       assume (!svc_load_i || svc_req);
@@ -247,8 +258,7 @@ module wf_trk_progress_fv
       assume (!(snp_done_q && u_entry.phase_q == PhActive && !snp_done_i));
       assume (!wb_data_i || u_entry.rsv_q);
       assume (!dout_done_i || dout_sent_q);
-      assume (!(comp_ack_i && u_entry.phase_q == PhActive &&
-                (u_entry.binv_q || u_entry.cpl_q == CPL_WB_GO)));
+      assume (!comp_ack_i || ack_wait_q);
       assume (!rsp_load_i || rsp_req);
       assume (!dout_load_i || dout_req);
       assume (!rsv_load_i || rsv_req);
@@ -290,10 +300,10 @@ module wf_trk_progress_fv
       retire_cycles_q  <= '0;
       waited_q         <= 1'b0;
     end else begin
-      wait_cycles_q    <= u_entry.running ? wait_cycles_q + 1'b1 : '0;
+      wait_cycles_q    <= u_entry.u_progress.running ? wait_cycles_q + 1'b1 : '0;
       release_cycles_q <= (u_entry.phase_q == PhRelease) ? release_cycles_q + 1'b1 : '0;
-      waited_q         <= !free && (waited_q || u_entry.running);
-      retire_cycles_q  <= (!free && (waited_q || u_entry.running)) ? retire_cycles_q + 1'b1 : '0;
+      waited_q         <= !free && (waited_q || u_entry.u_progress.running);
+      retire_cycles_q  <= (!free && (waited_q || u_entry.u_progress.running)) ? retire_cycles_q + 1'b1 : '0;
     end
   end
 
