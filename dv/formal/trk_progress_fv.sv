@@ -312,9 +312,10 @@ module wf_trk_progress_fv
       a_wait_bound : assert (32'(wait_cycles_q) <= WaitBound);
       a_release_present : assert (u_entry.rel_sel_q == rel_present_q);
       a_release_bound : assert (32'(release_cycles_q) <= ReleaseBound);
-      a_retire_bound : assert (32'(retire_cycles_q) <= WaitBound + ReleaseBound + 2);
+      a_retire_bound : assert (32'(retire_cycles_q) <= WaitBound + ReleaseBound);
       c_wait_at_bound : cover (32'(wait_cycles_q) == WaitBound);
-      c_retire_at_bound : cover (32'(retire_cycles_q) == WaitBound + ReleaseBound + 2);
+      c_retire_at_bound : cover (32'(retire_cycles_q) == WaitBound + ReleaseBound);
+      c_ack_taken : cover (comp_ack_i);
     end
   end
 
