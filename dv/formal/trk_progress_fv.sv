@@ -3,6 +3,7 @@
 module wf_trk_progress_fv
   import wf_pkg::*;
   import wf_cfg_pkg::*;
+  import wf_snp_pkg::*;
 (
     input logic        clk_i,
     input logic        rst_ni,
@@ -29,7 +30,6 @@ module wf_trk_progress_fv
     input logic        owner_nodata_i,
     input logic        binv_dirty_i,
     input logic        snp_timeout_i,
-    input logic        comp_ack_i,
     input logic        wb_data_i,
     input logic        dout_done_i,
     input logic        ar_fire_i,
@@ -46,7 +46,20 @@ module wf_trk_progress_fv
     input logic        qry_owned_i,
     input logic        failed_any_i,
     input logic        holder_waiter_i,
-    input logic        rel_load_i
+    input logic        rel_load_i,
+    // RSP in and the snoop unit's state for the other indices
+    input logic                                        init_done_i,
+    input logic         [  RspInLanes-1:0]             rsp_in_valid_i,
+    input rsp_in_flit_t [  RspInLanes-1:0]             rsp_in_i,
+    input logic         [  NumHomeIdx-1:0][EpochW-1:0] epochs_i,
+    input agent_t       [  NumHomeIdx-1:0]             agents_i,
+    input logic         [NumHomeIdx-1:1]               other_ack_wait_i,
+    input job_kind_e    [      NumTrk-1:0]             kind_i,
+    input trk_mask_t                                   fwd_todo_i,
+    input trk_mask_t                                   mask_todo_i,
+    input trk_mask_t                                   fwd_valid_i,
+    input agent_t       [      NumTrk-1:0]             fwd_agent_i,
+    input agent_mask_t  [      NumTrk-1:0]             pending_i
 );
 
   // A bound of 8 cycles gives a tick every 2 cycles, and the table grants within 3 cycles.
@@ -65,6 +78,7 @@ module wf_trk_progress_fv
   localparam logic [3:0] PhRelease = 4'd11;
 
   logic        rel_present_q;
+  logic        comp_ack_q;
   logic        tick;
   logic        free;
   logic        busy_binv;
@@ -128,7 +142,7 @@ module wf_trk_progress_fv
       .owner_nodata_i (owner_nodata_i),
       .binv_dirty_i   (binv_dirty_i),
       .snp_timeout_i  (snp_timeout_i),
-      .comp_ack_i     (comp_ack_i),
+      .comp_ack_i     (comp_ack_q),
       .wb_data_i      (wb_data_i),
       .dout_done_i    (dout_done_i),
       .ar_fire_i      (ar_fire_i),
@@ -231,15 +245,51 @@ module wf_trk_progress_fv
   end
 
   // SNOOP UNIT
-  // The snoop unit accepts a COMP_ACK only while ack_wait_o is set and passes it on through its
-  // event register, so the entry sees it one cycle after that check.
-  logic ack_wait_q;
+  // COMP_ACK reaches the entry only through the snoop unit's response check, which reads the
+  // entry's ack_wait_o, and through the unit's event register, as in wf_snoop_unit.
+  rsp_in_flit_t [RspInLanes-1:0] lane;
+  logic         [RspInLanes-1:0] lane_ack;
+  logic         [RspInLanes-1:0] lane_ok;
+  logic         [RspInLanes-1:0] lane_drop;
+  trk_t         [RspInLanes-1:0] lane_trk;
+  logic                          comp_ack_d;
+
+  wf_snp_rsp_check u_rsp_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .init_done_i   (init_done_i),
+      .rsp_in_valid_i(rsp_in_valid_i),
+      .rsp_in_i      (rsp_in_i),
+      .epochs_i      (epochs_i),
+      .agents_i      (agents_i),
+      .ack_wait_i    ({other_ack_wait_i, ack_wait}),
+      .kind_i        (kind_i),
+      .fwd_todo_i    (fwd_todo_i),
+      .mask_todo_i   (mask_todo_i),
+      .fwd_valid_i   (fwd_valid_i),
+      .fwd_agent_i   (fwd_agent_i),
+      .pending_i     (pending_i),
+      .lane_o        (lane),
+      .lane_ack_o    (lane_ack),
+      .lane_ok_o     (lane_ok),
+      .lane_drop_o   (lane_drop),
+      .lane_trk_o    (lane_trk)
+  );
+
+  always_comb begin
+    comp_ack_d = 1'b0;
+    for (int unsigned l = 0; l < RspInLanes; l++) begin
+      if (lane_ack[l] && lane[l].htag.idx == '0) begin
+        comp_ack_d = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ack_wait_q <= 1'b0;
+      comp_ack_q <= 1'b0;
     end else begin
-      ack_wait_q <= ack_wait;
+      comp_ack_q <= comp_ack_d;
     end
   end
 
@@ -258,7 +308,6 @@ module wf_trk_progress_fv
       assume (!(snp_done_q && u_entry.phase_q == PhActive && !snp_done_i));
       assume (!wb_data_i || u_entry.rsv_q);
       assume (!dout_done_i || dout_sent_q);
-      assume (!comp_ack_i || ack_wait_q);
       assume (!rsp_load_i || rsp_req);
       assume (!dout_load_i || dout_req);
       assume (!rsv_load_i || rsv_req);
@@ -315,7 +364,7 @@ module wf_trk_progress_fv
       a_retire_bound : assert (32'(retire_cycles_q) <= WaitBound + ReleaseBound);
       c_wait_at_bound : cover (32'(wait_cycles_q) == WaitBound);
       c_retire_at_bound : cover (32'(retire_cycles_q) == WaitBound + ReleaseBound);
-      c_ack_taken : cover (comp_ack_i);
+      c_ack_taken : cover (comp_ack_q);
     end
   end
 
