@@ -186,12 +186,14 @@ only for the stated number of cycles after reset.
        the seventh BMC step did not finish in 10 minutes on the shared machine, so the proof
        covers the first six cycles after reset only
    * - ``trk_progress``
-     - ``wf_trk_entry`` (general tracker 0) in the proof configuration
+     - ``wf_trk_entry`` (general tracker 0) with its ``wf_trk_progress``, and
+       ``wf_snp_rsp_check`` delivering COMP_ACK, in the proof configuration
      - with a bound of 8 cycles (a tick every 2) and table grants within 3 cycles, a wait for
        COMP_ACK, or for writeback data after WB_GO or BINV_DATA, ends within 13 cycles whatever
        the agent sends, a release within 4, and a tracker that entered such a wait retires
-       within 19; the entry asks for its timeout service once five ticks have passed
-       (``a_wait_asks_service``)
+       within 17; the progress module asks for its timeout service once five ticks have passed
+       (``a_wait_asks_service``); a COMP_ACK reaches the entry only in its COMP_ACK wait
+       (``a_ack_unexpected``, ``AckNotWaited_A``)
      - prove (PDR)
      - unbounded
      - none
@@ -236,8 +238,20 @@ unit, whose own snoop timeout bounds every snoop. Each of those is bounded by th
 it waits for, not by the entry, so the proof does not cover the time from allocation to the
 first answer wait. The table is modelled by a tick of a quarter of the bound, a release present
 in the cycle after its grant, and grants of the timeout service, the release and the writeback
-buffer within 3 cycles. The bound of 13 cycles is reached (cover ``c_wait_at_bound``), and the
-proof fails when the expiry count is raised from five to six ticks.
+buffer within 3 cycles.
+
+COMP_ACK is not a free input of the entry. RSP in is free on both lanes and goes through the
+snoop unit's response check, which reads the entry's ``ack_wait_o`` as index 0, and an accepted
+COMP_ACK for index 0 reaches the entry a cycle later through a copy of the snoop unit's event
+register. Epochs, agents and the waits of the other indices are free, so the check of index and
+wait is the only rule the proof relies on. The wiring of ``ack_wait_o`` and ``comp_ack_i``
+through the tracker table and the event register itself are outside the proof.
+
+We checked the bounds in cover mode (smtbmc, depth 30). The wait reaches 13 cycles
+(``c_wait_at_bound``), a tracker retires after exactly 17 (``c_retire_at_bound``), and a
+COMP_ACK is taken (``c_ack_taken``). The proof fails when the expiry count is raised from five
+to six ticks, and it fails on ``a_wait_bound`` when the wait check is taken out of the response
+check, as described under findings.
 
 Findings
 --------
@@ -249,12 +263,17 @@ Findings
   delayed clear keeps the events of its cycle. ``RCV_COUNT`` has the same structure and misses a
   recovery start in the cycle before its clear. The proof states this window
   (``LostCleared_A``) rather than hiding it, and the cover ``LostClearGap_C`` reaches it.
-- A COMP_ACK taken for a back-invalidation or for a PUTX after WB_GO stops the timeout of that
-  tracker's writeback data. The entry requests its timeout service only while it has seen
-  neither the data nor a COMP_ACK, and the snoop unit takes a COMP_ACK whose epoch and agent
-  match without checking that the index waits for one. The victim's owner and the PUTX
-  requester both know the home tag from the flit they got, so an agent that sends such an ACK
-  and then no data leaves the tracker waiting for good. The progress proof assumes that no such
-  ACK arrives, and fails without that assumption.
+- A COMP_ACK taken for a back-invalidation or for a PUTX after WB_GO used to stop the timeout
+  of that tracker's writeback data, because the progress module requests its timeout service
+  only while it has seen neither the data nor a COMP_ACK. The victim's owner and the PUTX
+  requester both know the home tag, so an agent that sent such an ACK and then no data left the
+  tracker waiting for good. This is closed by the acceptance rule of the snoop unit, which now
+  takes a COMP_ACK only while its index waits for one. A tracker sets ``ack_wait_o`` only in its
+  COMP_ACK wait, never while it waits for writeback data. The progress proof no longer assumes
+  anything about COMP_ACK and passes with the response check in the loop. With
+  ``ack_wanted`` removed from the check (and the assertions that state it removed from the run),
+  BMC finds the old hang in 18 steps: a back-invalidation tracker takes a COMP_ACK while it
+  waits for BINV data and never asks for its timeout service. ``AckNotWaited_A`` checks the rule
+  in every simulation.
 - The ``read_slang`` front end of Yosys gives every read of an undriven or ``anyseq`` variable
   its own free value. The free choice of a watched entry is therefore taken through a register.

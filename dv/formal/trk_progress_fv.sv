@@ -352,7 +352,8 @@ module wf_trk_progress_fv
       wait_cycles_q    <= u_entry.u_progress.running ? wait_cycles_q + 1'b1 : '0;
       release_cycles_q <= (u_entry.phase_q == PhRelease) ? release_cycles_q + 1'b1 : '0;
       waited_q         <= !free && (waited_q || u_entry.u_progress.running);
-      retire_cycles_q  <= (!free && (waited_q || u_entry.u_progress.running)) ? retire_cycles_q + 1'b1 : '0;
+      retire_cycles_q  <= (!free && (waited_q || u_entry.u_progress.running)) ?
+          retire_cycles_q + 1'b1 : '0;
     end
   end
 

@@ -173,8 +173,5 @@ before any buffering. No layout has been run.
 - An error event lost in the cycle just before software clears `EVT_LOST` is not counted there,
   though its class's overflow flag is set. `RCV_COUNT` likewise misses a recovery start in the
   cycle before its clear (`doc/formal.rst`, findings).
-- A COMP_ACK taken for a back-invalidation tracker, or for a PUTX after WB_GO, stops the timeout
-  of that tracker's writeback data, so an agent that sends it and then no data leaves the tracker
-  waiting for good (`doc/formal.rst`, findings).
 - Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
 - Line and branch coverage and the formal proofs are not built.
