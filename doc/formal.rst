@@ -248,8 +248,9 @@ wait is the only rule the proof relies on. The wiring of ``ack_wait_o`` and ``co
 through the tracker table and the event register itself are outside the proof.
 
 We checked the bounds in cover mode (smtbmc, depth 30). The wait reaches 13 cycles
-(``c_wait_at_bound``), a tracker retires after exactly 17 (``c_retire_at_bound``), and a
-COMP_ACK is taken (``c_ack_taken``). The proof fails when the expiry count is raised from five
+(``c_wait_at_bound``), a tracker retires 17 cycles after its wait started
+(``c_retire_at_bound``) and no trace of 40 steps reaches 18, and a COMP_ACK is taken
+(``c_ack_taken``). The proof fails when the expiry count is raised from five
 to six ticks, and it fails on ``a_wait_bound`` when the wait check is taken out of the response
 check, as described under findings.
 
@@ -272,8 +273,8 @@ Findings
   COMP_ACK wait, never while it waits for writeback data. The progress proof no longer assumes
   anything about COMP_ACK and passes with the response check in the loop. With
   ``ack_wanted`` removed from the check (and the assertions that state it removed from the run),
-  BMC finds the old hang in 18 steps: a back-invalidation tracker takes a COMP_ACK while it
-  waits for BINV data and never asks for its timeout service. ``AckNotWaited_A`` checks the rule
+  BMC finds the old hang in 18 steps, in which a back-invalidation tracker takes a COMP_ACK
+  while it waits for BINV data and then never asks for its timeout service. ``AckNotWaited_A`` checks the rule
   in every simulation.
 - The ``read_slang`` front end of Yosys gives every read of an undriven or ``anyseq`` variable
   its own free value. The free choice of a watched entry is therefore taken through a register.
