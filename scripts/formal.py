@@ -78,8 +78,8 @@ def main():
 
     width = max(len(name) for name, *_ in results)
     for name, mode, result, note in results:
-        line = f"{result:4} {name:{width}}  {mode}"
-        print(f"{line}  ({note})" if note else line)
+        line = f"{name:{width}}  {mode:13}  {result}"
+        print(f"{line} ({note})" if note else line)
     passed = sum(result == "PASS" for _, _, result, _ in results)
     failed = len(results) - passed
     print(f"{passed} passed, {failed} failed")
