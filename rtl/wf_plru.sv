@@ -15,6 +15,8 @@ module wf_plru #(
 );
 
   // Node n has children 2n+1 (left, lower ways) and 2n+2 (right); way w is leaf Ways-1+w.
+  // The tree vector is split for Verilator, which otherwise settles it in passes and lets the
+  // combinational checks below see a half-settled victim.
   logic [2*Ways-2:0] has  /* verilator split_var */;
   logic [NodesW-1:0] go_right;
   logic [  Ways-1:0] pick;
