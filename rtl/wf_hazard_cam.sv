@@ -36,6 +36,7 @@ module wf_hazard_cam
     // lookups
     input  local_addr_t [NumLookups-1:0]                 lookup_line_i,
     output logic        [NumLookups-1:0][NumHomeIdx-1:0] match_o,
+    output logic        [NumLookups-1:0]                 rel_hit_o,          // line at rel_idx_i
     // released slot
     output local_addr_t                                  rel_line_o,
     output set_t                                         rel_set_o,
@@ -103,10 +104,20 @@ module wf_hazard_cam
   end
 
   // LOOKUPS
+  // The line compare of the released slot is read out before the valid and release masks, so
+  // the wait queue learns whether a lookup line is the released one without a compare after
+  // the wide read of rel_line_o.
+  logic [NumLookups-1:0][NumHomeIdx-1:0] line_hit;
+
   always_comb begin
     for (int unsigned l = 0; l < NumLookups; l++) begin
+      rel_hit_o[l] = 1'b0;
       for (int unsigned s = 0; s < NumHomeIdx; s++) begin
-        match_o[l][s] = valid_q[s] && !released[s] && line_q[s] == lookup_line_i[l];
+        line_hit[l][s] = line_q[s] == lookup_line_i[l];
+        match_o[l][s]  = valid_q[s] && !released[s] && line_hit[l][s];
+        if (rel_idx_i == home_idx_t'(s)) begin
+          rel_hit_o[l] = rel_hit_o[l] | line_hit[l][s];
+        end
       end
     end
   end

@@ -205,6 +205,8 @@ module wf_req_ingress
   local_addr_t [CamLookups-1:0] head_line;
   local_addr_t [CamLookups-1:0] lookup_line;
   local_addr_t alloc_line;
+  local_addr_t alloc_line_other;
+  logic [CamLookups-1:0] cam_rel_hit;
   logic [1:0] cam_move;
   trk_t [1:0] cam_move_trk;
   logic [1:0][CwW-1:0] cam_move_cw;
@@ -261,6 +263,7 @@ module wf_req_ingress
       .waiter_set_i     (waiter_set),
       .lookup_line_i    (lookup_line),
       .match_o          (cam_match),
+      .rel_hit_o        (cam_rel_hit),
       .rel_line_o       (rel_line),
       .rel_set_o        (rel_set),
       .rel_way_o        (rel_way),
@@ -484,9 +487,10 @@ module wf_req_ingress
       .slot_alloc_sel_i (alloc_slot),
       .slot_alloc_rel_i (rel_valid_i),
       .slot_alloc_hold_i(!rel_valid_i && any_holding),
-      .slot_alloc_line_i(alloc_line),
+      .slot_alloc_line_i(alloc_line_other),
       .push_slots_i     (cam_match),
       .push_lines_i     (head_line),
+      .push_rel_same_i  (cam_rel_hit),
       .push_class_i     (push_class),
       .rel_idx_i        (rel_idx_i),
       .rel_same_o       (wq_rel_same)
@@ -502,7 +506,18 @@ module wf_req_ingress
 
   assign handoff_trk  = gen_any ? gen_pick : trk_t'(HoffTrkBase);
   assign handoff_slot = gen_any ? gen_onehot : trk_mask_t'(1) << HoffTrkBase;
-  assign alloc_line   = rel_valid_i ? rel_line : line_local(alloc_req_o.addr);
+  assign alloc_line   = rel_valid_i ? rel_line : alloc_line_other;
+
+  // The wait queue compares its lines with this copy, which leaves out the released line.
+  always_comb begin
+    if (any_holding) begin
+      alloc_line_other = line_local(hold_req.addr);
+    end else if (rcv_turn_q) begin
+      alloc_line_other = line_local(rcv_req.addr);
+    end else begin
+      alloc_line_other = line_local(admit_req.addr);
+    end
+  end
 
   always_comb begin
     alloc_kind_o  = ALLOC_HANDOFF;
@@ -647,6 +662,11 @@ module wf_req_ingress
   end
 
   `WF_ASSERT_NEVER(a_rel_match_line, rel_valid_i && rel_match != rel_match_line)
+  `WF_ASSERT_NEVER(a_alloc_line_other, alloc_valid_o && !rel_valid_i && alloc_line != line_local(
+                   alloc_req_o.addr))
+  `WF_ASSERT_NEVER(
+      a_push_rel_same,
+      rel_valid_i && wq_push && cam_rel_hit[class_sel] != (rel_line == head_line[class_sel]))
   `WF_ASSERT(a_one_alloc, $onehot0({rel_take, hold_take, admit_new, admit_bad, rcv_admit}))
   `WF_ASSERT(a_one_admit, $onehot0(fifo_pop))
   `WF_ASSERT_NEVER(

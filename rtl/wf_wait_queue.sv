@@ -36,9 +36,10 @@ module wf_wait_queue
     input trk_mask_t slot_alloc_sel_i,
     input logic slot_alloc_rel_i,  // the released slot's line
     input logic slot_alloc_hold_i,  // the oldest holding waiter's line
-    input local_addr_t slot_alloc_line_i,
+    input local_addr_t slot_alloc_line_i,  // unused on release
     input logic [NumReqClasses-1:0][NumHomeIdx-1:0] push_slots_i,  // per class head
     input local_addr_t [NumReqClasses-1:0] push_lines_i,
+    input logic [NumReqClasses-1:0] push_rel_same_i,  // head line is the released line
     input logic [NumReqClasses-1:0] push_class_i,  // one-hot
     input home_idx_t rel_idx_i,
     output logic [WaitDepth-1:0] rel_same_o
@@ -173,13 +174,18 @@ module wf_wait_queue
     return next;
   endfunction
 
-  // The mask of each class head is updated first and the admitted class picked last.
+  // The mask of each class head is updated first and the admitted class picked last. On a
+  // release the CAM compares the head lines with the released slot itself, so the wide read of
+  // the released line is not compared here.
+  logic [NumReqClasses-1:0] push_alloc_same;
+
   always_comb begin
     push_slots = '0;
     for (int unsigned c = 0; c < NumReqClasses; c++) begin
-      push_slots = push_slots |
-          (slot_update(push_slots_i[c], slot_binv_line_i == push_lines_i[c],
-                       slot_alloc_line_i == push_lines_i[c]) & {NumHomeIdx{push_class_i[c]}});
+      push_alloc_same[c] = slot_alloc_rel_i ? push_rel_same_i[c] :
+          slot_alloc_line_i == push_lines_i[c];
+      push_slots = push_slots | (slot_update(push_slots_i[c], slot_binv_line_i == push_lines_i[c],
+                                             push_alloc_same[c]) & {NumHomeIdx{push_class_i[c]}});
     end
   end
 
