@@ -132,13 +132,13 @@ module wf_snoop_unit
   assign binv_direct_ok = binv_todo && !res_i.binv_owner_valid && !snp_hold_i[res_i.binv_trk];
 
   // SNOOP ISSUE
-  logic        direct_fwd;
-  logic        direct_inv;
-  logic        direct_binv;
-  logic        queued_issue;
-  trk_mask_t   queued_grant;
-  agent_mask_t queued_unsent;
-  logic        queued_lapse;
+  logic                     direct_fwd;
+  logic                     direct_inv;
+  logic                     direct_binv;
+  logic                     queued_issue;
+  trk_mask_t                queued_grant;
+  agent_mask_t [NumTrk-1:0] job_unsent;
+  trk_mask_t                job_lapse;
 
   wf_snp_issue u_issue (
       .clk_i           (clk_i),
@@ -175,8 +175,8 @@ module wf_snoop_unit
       .direct_binv_o   (direct_binv),
       .queued_issue_o  (queued_issue),
       .queued_grant_o  (queued_grant),
-      .queued_unsent_o (queued_unsent),
-      .queued_lapse_o  (queued_lapse)
+      .unsent_o        (job_unsent),
+      .lapse_o         (job_lapse)
   );
 
   // RESPONSE CHECK
@@ -307,8 +307,8 @@ module wf_snoop_unit
           end else begin
             mask_todo_q[t] <= 1'b0;
           end
-          lapse_q[t]   <= lapse_q[t] || queued_lapse;
-          pending_q[t] <= pending_q[t] & ~rsp_clear[t] & ~queued_unsent;
+          lapse_q[t]   <= lapse_q[t] || job_lapse[t];
+          pending_q[t] <= pending_q[t] & ~rsp_clear[t] & ~job_unsent[t];
         end else begin
           pending_q[t] <= pending_q[t] & ~rsp_clear[t];
         end

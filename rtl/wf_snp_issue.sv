@@ -46,13 +46,13 @@ module wf_snp_issue
     input local_addr_t [NumTrk-1:0] addr_i,
 
     // ISSUE
-    output logic        direct_fwd_o,
-    output logic        direct_inv_o,
-    output logic        direct_binv_o,
-    output logic        queued_issue_o,
-    output trk_mask_t   queued_grant_o,
-    output agent_mask_t queued_unsent_o,
-    output logic        queued_lapse_o
+    output logic                     direct_fwd_o,
+    output logic                     direct_inv_o,
+    output logic                     direct_binv_o,
+    output logic                     queued_issue_o,
+    output trk_mask_t                queued_grant_o,
+    output agent_mask_t [NumTrk-1:0] unsent_o,        // per job, taken by the granted one
+    output trk_mask_t                lapse_o
 );
 
   localparam int unsigned SnpCreditW = 8;
@@ -106,13 +106,22 @@ module wf_snp_issue
   // pick the granted one.
   trk_mask_t has_targets;
   trk_mask_t sendable;
+  agent_mask_t [NumTrk-1:0] unsent;
+  trk_mask_t lapse;
 
+  // Agents that failed while the flit waited are left out and never answer, so their pending
+  // bits go when the flit leaves. A left-out forward target or BINV owner lapses. Both are
+  // worked out for every job ahead of the grant, which then only picks its own job's bits.
   for (genvar t = 0; t < NumTrk; t++) begin : g_targets
     agent_mask_t fwd_bit;
+    agent_mask_t fwd_failed;
 
     assign fwd_bit = fwd_valid_i[t] ? agent_onehot(fwd_agent_i[t]) : '0;
+    assign fwd_failed = agent_onehot(fwd_agent_i[t]) & failed_mask_i;
     assign has_targets[t] = (pending_i[t] & ~failed_mask_i & ~fwd_bit) != '0;
     assign sendable[t] = fwd_todo_i[t] ? !failed_mask_i[fwd_agent_i[t]] : has_targets[t];
+    assign unsent[t] = fwd_todo_i[t] ? fwd_failed : pending_i[t] & failed_mask_i & ~fwd_bit;
+    assign lapse[t] = (fwd_todo_i[t] || owner_i[t]) && unsent[t][fwd_agent_i[t]];
   end
 
   // ISSUE SELECT
@@ -184,25 +193,15 @@ module wf_snp_issue
     queued_fwd_op = snp_op_e'(op_bits);
   end
 
-  // Agents that failed while the flit waited are left out and never answer, so their pending
-  // bits go when the flit leaves. A left-out forward target or BINV owner lapses.
   agent_mask_t queued_fwd_dest;
-  agent_mask_t queued_unsent;
-  logic        queued_lapse;
 
   assign queued_fwd_dest = agent_onehot(queued_fwd_agent) & ~failed_mask_i;
 
   always_comb begin
-    queued_dest   = queued_pending & ~failed_mask_i;
-    queued_unsent = queued_pending & failed_mask_i;
+    queued_dest = queued_pending & ~failed_mask_i;
     if (queued_fwd_valid) begin
-      queued_dest[queued_fwd_agent]   = 1'b0;
-      queued_unsent[queued_fwd_agent] = 1'b0;
+      queued_dest[queued_fwd_agent] = 1'b0;
     end
-    if (queued_fwd_todo) begin
-      queued_unsent = agent_onehot(queued_fwd_agent) & failed_mask_i;
-    end
-    queued_lapse = (queued_fwd_todo || queued_owner) && queued_unsent[queued_fwd_agent];
   end
 
   always_comb begin
@@ -269,15 +268,33 @@ module wf_snp_issue
     end
   end
 
-  assign direct_fwd_o    = direct_fwd;
-  assign direct_inv_o    = direct_inv;
-  assign direct_binv_o   = direct_binv;
-  assign queued_issue_o  = queued_issue;
-  assign queued_grant_o  = queued_grant;
-  assign queued_unsent_o = queued_unsent;
-  assign queued_lapse_o  = queued_lapse;
+  assign direct_fwd_o   = direct_fwd;
+  assign direct_inv_o   = direct_inv;
+  assign direct_binv_o  = direct_binv;
+  assign queued_issue_o = queued_issue;
+  assign queued_grant_o = queued_grant;
+  assign unsent_o       = unsent;
+  assign lapse_o        = lapse;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  agent_mask_t queued_unsent;
+  logic        queued_lapse;
+
+  always_comb begin
+    queued_unsent = queued_pending & failed_mask_i;
+    if (queued_fwd_valid) begin
+      queued_unsent[queued_fwd_agent] = 1'b0;
+    end
+    if (queued_fwd_todo) begin
+      queued_unsent = agent_onehot(queued_fwd_agent) & failed_mask_i;
+    end
+    queued_lapse = (queued_fwd_todo || queued_owner) && queued_unsent[queued_fwd_agent];
+  end
+
+  `WF_ASSERT_NEVER(UnsentPick_A, queued_issue && (unsent[queued_trk] != queued_unsent))
+  `WF_ASSERT_NEVER(LapsePick_A, queued_issue && (lapse[queued_trk] != queued_lapse))
+`endif
   `WF_ASSERT_NEVER(SendNoCredit_A, snp_send && !snp_credit)
   `WF_ASSERT(SendIsValid_A, snp_send == snp_valid_d)
   `WF_ASSERT_NEVER(SendEmpty_A, snp_valid_o && (snp_o.dest == '0))

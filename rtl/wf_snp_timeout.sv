@@ -27,25 +27,33 @@ module wf_snp_timeout
 
   // TIMEOUT WALK
   // One expired tracker at a time: its pending agents are copied and cleared, then declared
-  // failed one per cycle.
+  // failed one per cycle. The tracker is taken and read through its one-hot mask, and only the
+  // error index is encoded.
   agent_mask_t exp_mask_q;
   trk_t        exp_trk_q;
   local_addr_t exp_addr_q;
   logic        exp_start;
+  trk_mask_t   exp_first;
   trk_t        exp_trk;
+  agent_mask_t exp_pending;
+  local_addr_t exp_addr;
   agent_t      exp_agent;
   logic        exp_step;
   trk_mask_t   timeout_d;
 
   assign exp_start = (exp_mask_q == '0) && (expired_i != '0);
-  assign exp_trk   = trk_first(expired_i);
+  assign exp_first = trk_lowest(expired_i);
+  assign exp_trk   = trk_index(exp_first);
   assign exp_agent = agent_first(exp_mask_q);
   assign exp_step  = (exp_mask_q != '0) && err_ready_i;
+  assign timeout_d = exp_start ? exp_first : '0;
 
   always_comb begin
-    timeout_d = '0;
-    if (exp_start) begin
-      timeout_d[exp_trk] = 1'b1;
+    exp_pending = '0;
+    exp_addr    = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      exp_pending = exp_pending | (pending_i[t] & {NumAgents{exp_first[t]}});
+      exp_addr    = exp_addr | (addr_i[t] & {$bits(local_addr_t) {exp_first[t]}});
     end
   end
 
@@ -63,9 +71,9 @@ module wf_snp_timeout
         exp_mask_q[exp_agent] <= 1'b0;
       end
       if (exp_start) begin
-        exp_mask_q <= pending_i[exp_trk] & ~failed_mask_i;
+        exp_mask_q <= exp_pending & ~failed_mask_i;
         exp_trk_q  <= exp_trk;
-        exp_addr_q <= addr_i[exp_trk];
+        exp_addr_q <= exp_addr;
       end
     end
   end
