@@ -102,6 +102,16 @@ module wf_trk_replay
   assign qry_take   = qry_arb_valid && ctx_any_free;
   assign qry_load_o = qry_take ? qry_gnt : '0;
 
+  // The address is read through the one-hot grant, which avoids the encode of the index.
+  local_addr_t qry_addr;
+
+  always_comb begin
+    qry_addr = '0;
+    for (int unsigned t = 0; t < NumTrk; t++) begin
+      qry_addr = qry_addr | (addr_i[t] & {$bits(local_addr_t) {qry_gnt[t]}});
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ctx_busy_q  <= '0;
@@ -114,7 +124,7 @@ module wf_trk_replay
       ctx_busy_q  <= ctx_busy_q & ~ctx_done;
       if (qry_take) begin
         qry_trk_q                <= qry_idx;
-        qry_addr_q               <= addr_i[qry_idx];
+        qry_addr_q               <= qry_addr;
         ctx_busy_q[ctx_free_idx] <= 1'b1;
         ctx_trk_q[ctx_free_idx]  <= qry_idx;
       end
@@ -252,6 +262,7 @@ module wf_trk_replay
   `WF_ASSERT(a_rpl_stable, rpl_valid_o && !rpl_ready_i |=> rpl_valid_o && $stable(rpl_op_o))
   `WF_ASSERT_NEVER(a_qry_no_ctx, qry_done_valid_i && !(|ctx_done))
   `WF_ASSERT_NEVER(a_ctx_free_idle, qry_take && ctx_busy_q[ctx_free_idx])
+  `WF_ASSERT_NEVER(a_qry_addr, qry_take && qry_addr != addr_i[qry_idx])
   `WF_ASSERT_NEVER(a_rbld_read_write, rbld_take && qry_done_valid_i && rbld_idx_q == qry_done_trk_i)
   `WF_ASSERT_NEVER(a_rbld_not_waiting, rbld_take && qry_wait_i[rbld_idx_q])
 
