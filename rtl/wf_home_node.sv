@@ -126,6 +126,7 @@ module wf_home_node
 
   // INGRESS AND TRACKER SIGNALS
   trk_mask_t                             gen_free;
+  logic                                  gen_any;
   logic                                  hoff_free;
   logic                                  alloc_valid;
   alloc_kind_e                           alloc_kind;
@@ -219,6 +220,7 @@ module wf_home_node
     .req_i             (req_i),
     .req_crd_rtn_o     (req_crd_rtn_o),
     .gen_free_i        (gen_free),
+    .gen_any_i         (gen_any),
     .hoff_free_i       (hoff_free),
     .rcv_free_i        (rcv_free),
     .rcv_req_valid_i   (rcv_req_valid),
@@ -257,6 +259,7 @@ module wf_home_node
     .slice_id_i        (slice_id_i),
     .init_done_i       (init_done),
     .gen_free_o        (gen_free),
+    .gen_any_o         (gen_any),
     .hoff_free_o       (hoff_free),
     .rcv_free_o        (rcv_free),
     .alloc_valid_i     (alloc_valid),

@@ -16,6 +16,7 @@ module wf_req_ingress
     output logic        [NumReqClasses-1:0]          req_crd_rtn_o,
     // tracker allocation
     input  trk_mask_t                                gen_free_i,
+    input  logic                                     gen_any_i,          // gen_free_i is not empty
     input  logic                                     hoff_free_i,
     input  logic        [    NumRcvTrk-1:0]          rcv_free_i,
     // recovery requests from the RAS unit
@@ -289,7 +290,7 @@ module wf_req_ingress
   logic [NumReqClasses-1:0] head_ok;
   logic [NumReqClasses-1:0][WaitDepth-1:0] wq_hit;
 
-  assign gen_any = |gen_free_i;
+  assign gen_any = gen_any_i;
   assign gen_onehot = trk_lowest(gen_free_i);
   assign gen_pick = trk_encode(gen_onehot);
   assign any_holding = |wq_holding;

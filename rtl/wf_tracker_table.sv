@@ -11,6 +11,7 @@ module wf_tracker_table
     input  logic                                       init_done_i,
     // pools
     output trk_mask_t                                  gen_free_o,
+    output logic                                       gen_any_o,
     output logic                                       hoff_free_o,
     output logic          [ NumRcvTrk-1:0]             rcv_free_o,
     // allocation from ingress
@@ -348,6 +349,7 @@ module wf_tracker_table
       .res_i        (res_i),
       .binv_alloc_o (res_binv_dec),
       .gen_free_o   (gen_free_o),
+      .gen_any_o    (gen_any_o),
       .hoff_free_o  (hoff_free_o),
       .rcv_free_o   (rcv_free_o),
       .binv_avail_o (binv_avail_o),

@@ -16,6 +16,7 @@ module wf_trk_pools
     // verilator lint_on UNUSEDSIGNAL
     output trk_mask_t                  binv_alloc_o,
     output trk_mask_t                  gen_free_o,
+    output logic                       gen_any_o,
     output logic                       hoff_free_o,
     output logic       [NumRcvTrk-1:0] rcv_free_o,
     output logic                       binv_avail_o,
@@ -93,6 +94,34 @@ module wf_trk_pools
   assign gen_free_o = (|binv_need_i) ? '0 : gen_avail & ~(rsv_any ? '0 : spill);
   assign binv_alloc_o = res_binv_dec;
 
+  // ANY GENERAL TRACKER
+  // Ingress only needs to know that gen_free_o is not empty, and it needs it early. The free
+  // counts (one, two or three at least) come from the entry registers, and the BINV tracker
+  // taken by the result only picks which count applies, so the late result does not pass the
+  // spill scan.
+  trk_mask_t gen_idle;
+  trk_mask_t gen_second;
+  trk_mask_t gen_third;
+  trk_mask_t rsv_idle;
+  trk_mask_t rsv_second;
+  logic gen_taken;
+  logic rsv_taken;
+  logic gen_one;
+  logic gen_two;
+  logic rsv_left;
+
+  assign gen_idle   = free_i & GenMask;
+  assign gen_second = gen_idle & (trk_prefix(gen_idle) << 1);
+  assign gen_third  = gen_second & (trk_prefix(gen_second) << 1);
+  assign rsv_idle   = free_i & BinvMask;
+  assign rsv_second = rsv_idle & (trk_prefix(rsv_idle) << 1);
+  assign gen_taken  = (gen_idle & res_binv_dec) != '0;
+  assign rsv_taken  = (rsv_idle & res_binv_dec) != '0;
+  assign gen_one    = gen_taken ? (|gen_second) : (|gen_idle);
+  assign gen_two    = gen_taken ? (|gen_third) : (|gen_second);
+  assign rsv_left   = rsv_taken ? (|rsv_second) : (|rsv_idle);
+  assign gen_any_o  = !(|binv_need_i) && (rsv_left ? gen_one : gen_two);
+
   // ALLOCATED TRACKER
   // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
   // tracker itself on reuse, and a recovery takes the lowest free recovery tracker. The same
@@ -125,6 +154,7 @@ module wf_trk_pools
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free_i) != '0)
+  `WF_ASSERT_NEVER(a_gen_any, gen_any_o != (|gen_free_o))
   `WF_ASSERT_NEVER(a_gen_free_binv, binv_avail_o && gen_free_o[binv_trk_o])
   `WF_ASSERT_NEVER(a_binv_trk_busy, binv_avail_o && !avail[binv_trk_o])
   `WF_ASSERT_NEVER(a_res_binv_busy, res_valid_i && res_i.binv_valid && !free_i[res_i.binv_trk])

@@ -25,6 +25,7 @@ module tb_trk_rcv;
   req_flit_t req;
   logic [NumReqClasses-1:0] req_crd_rtn;
   trk_mask_t gen_free;
+  logic gen_any;
   logic hoff_free;
   logic [NumRcvTrk-1:0] rcv_free;
   logic rcv_req_valid;
@@ -110,6 +111,7 @@ module tb_trk_rcv;
       .req_i            (req),
       .req_crd_rtn_o    (req_crd_rtn),
       .gen_free_i       (gen_free),
+      .gen_any_i        (gen_any),
       .hoff_free_i      (hoff_free),
       .rcv_free_i       (rcv_free),
       .rcv_req_valid_i  (rcv_req_valid),
@@ -147,6 +149,7 @@ module tb_trk_rcv;
       .slice_id_i       (slice_id),
       .init_done_i      (init_done),
       .gen_free_o       (gen_free),
+      .gen_any_o        (gen_any),
       .hoff_free_o      (hoff_free),
       .rcv_free_o       (rcv_free),
       .alloc_valid_i    (alloc_valid),
