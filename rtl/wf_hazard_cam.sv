@@ -32,11 +32,12 @@ module wf_hazard_cam
     input  logic        [NumHomeIdx-1:0]                 rel_fast_i,
     input  logic                                         rel_valid_i,
     input  home_idx_t                                    rel_idx_i,
+    input  logic        [NumHomeIdx-1:0]                 rel_sel_i,          // rel_idx_i, one-hot
     input  logic        [NumHomeIdx-1:0]                 waiter_set_i,
     // lookups
     input  local_addr_t [NumLookups-1:0]                 lookup_line_i,
     output logic        [NumLookups-1:0][NumHomeIdx-1:0] match_o,
-    output logic        [NumLookups-1:0]                 rel_hit_o,          // line at rel_idx_i
+    output logic        [NumLookups-1:0]                 rel_hit_o,          // line at rel_sel_i
     // released slot
     output local_addr_t                                  rel_line_o,
     output set_t                                         rel_set_o,
@@ -91,11 +92,8 @@ module wf_hazard_cam
   // A slot released this cycle no longer matches, so a request admitted now sees its line free
   // instead of queueing behind a holder that is leaving.
   always_comb begin
-    released = rel_fast_i;
-    if (rel_valid_i) begin
-      released[rel_idx_i] = 1'b1;
-    end
-    cleared = released;
+    released = rel_fast_i | rel_sel_i;
+    cleared  = released;
     for (int unsigned k = 0; k < 2; k++) begin
       if (move_pend_q[k]) begin
         cleared[trk_slot(move_trk_q[k])] = 1'b1;
@@ -115,22 +113,19 @@ module wf_hazard_cam
       for (int unsigned s = 0; s < NumHomeIdx; s++) begin
         line_hit[l][s] = line_q[s] == lookup_line_i[l];
         match_o[l][s]  = valid_q[s] && !released[s] && line_hit[l][s];
-        if (rel_idx_i == home_idx_t'(s)) begin
-          rel_hit_o[l] = rel_hit_o[l] | line_hit[l][s];
-        end
+        rel_hit_o[l]   = rel_hit_o[l] | (line_hit[l][s] && rel_sel_i[s]);
       end
     end
   end
 
   // RELEASED SLOT READ
-  // The index is decoded over the slots that exist, so no read passes the end of the arrays.
   always_comb begin
     rel_line_o      = '0;
     rel_set_o       = '0;
     rel_way_o       = '0;
     rel_way_valid_o = 1'b0;
     for (int unsigned s = 0; s < NumHomeIdx; s++) begin
-      if (rel_idx_i == home_idx_t'(s)) begin
+      if (rel_sel_i[s]) begin
         rel_line_o      = rel_line_o | line_q[s];
         rel_set_o       = rel_set_o | set_q[s];
         rel_way_o       = rel_way_o | way_q[s];
@@ -270,6 +265,7 @@ module wf_hazard_cam
   `WF_ASSERT_NEVER(a_alloc_busy_slot, alloc_write && alloc_busy_slot)
   `WF_ASSERT_NEVER(a_alloc_slot, alloc_write && alloc_slot_i != (trk_mask_t'(1) << alloc_trk_i))
   `WF_ASSERT_NEVER(a_alloc_spec, alloc_write && !alloc_spec_i)
+  `WF_ASSERT_NEVER(a_rel_sel, rel_sel_i != ({{(NumHomeIdx - 1) {1'b0}}, rel_valid_i} << rel_idx_i))
   `WF_ASSERT_NEVER(
       a_spec_busy_slot,
       alloc_spec_i && (alloc_slot_i & valid_q[NumTrk-1:0] & ~cleared[NumTrk-1:0]) != '0)

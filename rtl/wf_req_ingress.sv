@@ -43,6 +43,7 @@ module wf_req_ingress
     // releases and moves
     input  logic                                     rel_valid_i,
     input  home_idx_t                                rel_idx_i,
+    input  logic        [   NumHomeIdx-1:0]          rel_sel_i,          // rel_idx_i, one-hot
     input  logic        [   NumHomeIdx-1:0]          rel_fast_i,
     output logic        [   NumHomeIdx-1:0]          holder_waiter_o,
     input  logic        [              1:0]          move_valid_i,
@@ -88,6 +89,15 @@ module wf_req_ingress
       acc = acc | (acc << shift);
     end
     return value & ~(acc << 1);
+  endfunction
+
+  function automatic logic [WaitDepth-1:0] wq_prefix(logic [WaitDepth-1:0] value);
+    logic [WaitDepth-1:0] acc;
+    acc = value;
+    for (int unsigned shift = 1; shift < WaitDepth; shift = shift << 1) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
   endfunction
 
   function automatic logic [WqIdxW-1:0] wq_encode(logic [WaitDepth-1:0] onehot);
@@ -261,6 +271,7 @@ module wf_req_ingress
       .rel_fast_i       (rel_fast_i),
       .rel_valid_i      (rel_valid_i),
       .rel_idx_i        (rel_idx_i),
+      .rel_sel_i        (rel_sel_i),
       .waiter_set_i     (waiter_set),
       .lookup_line_i    (lookup_line),
       .match_o          (cam_match),
@@ -436,6 +447,12 @@ module wf_req_ingress
   assign wq_remove = rel_take || hold_take;
   assign wq_remove_sel = rel_valid_i ? rel_onehot : hold_onehot;
 
+  // The entries that shift are found from the match masks themselves, which skips the pick of
+  // the lowest entry.
+  logic [WaitDepth-1:0] wq_remove_from;
+
+  assign wq_remove_from = wq_prefix(rel_valid_i ? rel_match : wq_holding);
+
   // WAITER READS
   // The chosen waiters are read through their one-hot selects.
   req_flit_t rel_req;
@@ -466,6 +483,7 @@ module wf_req_ingress
       .push_req_i       (admit_req),
       .remove_i         (wq_remove),
       .remove_sel_i     (wq_remove_sel),
+      .remove_from_i    (wq_remove_from),
       .hold_i           (wq_hold),
       .hold_sel_i       (rel_onehot),
       .hold_set_i       (rel_set),
@@ -493,7 +511,7 @@ module wf_req_ingress
       .push_lines_i     (head_line),
       .push_rel_same_i  (cam_rel_hit),
       .push_class_i     (push_class),
-      .rel_idx_i        (rel_idx_i),
+      .rel_sel_i        (rel_sel_i),
       .rel_same_o       (wq_rel_same)
   );
 

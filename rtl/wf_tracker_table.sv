@@ -26,6 +26,7 @@ module wf_tracker_table
     // releases and moves
     output logic                                       rel_valid_o,
     output home_idx_t                                  rel_idx_o,
+    output logic          [NumHomeIdx-1:0]             rel_sel_o,          // rel_idx_o, one-hot
     output logic          [NumHomeIdx-1:0]             rel_fast_o,
     input  logic          [NumHomeIdx-1:0]             holder_waiter_i,
     input  logic                                       rcv_leave_i,
@@ -487,6 +488,7 @@ module wf_tracker_table
 
   assign rel_req = {cw_rel_req, trk_rel_req};
   assign rel_fast_o = {cw_rel_fast, trk_rel_fast};
+  assign rel_sel_o = rel_present;
 
   wf_trk_release u_release (
       .clk_i        (clk_i),

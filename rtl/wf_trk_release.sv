@@ -17,11 +17,13 @@ module wf_trk_release
 
   // RELEASE WITH HAND-OFF
   // The chosen index is registered, so rel_valid_o reaches the ingress hand-off from a flop.
+  // The grant is registered too, so the slot selects by the released index need no decode.
   logic rel_arb_valid;
   logic [NumHomeIdx-1:0] rel_gnt;
   home_idx_t rel_arb_idx;
   logic rel_valid_q;
   home_idx_t rel_idx_q;
+  logic [NumHomeIdx-1:0] rel_present_q;
 
   assign rel_load_o = rel_gnt;
 
@@ -47,15 +49,21 @@ module wf_trk_release
     end
   end
 
-  always_comb begin
-    rel_present_o = '0;
-    rel_present_o[rel_idx_q] = rel_valid_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_present_q <= '0;
+    end else begin
+      rel_present_q <= rel_gnt;
+    end
   end
 
-  assign rel_valid_o = rel_valid_q;
-  assign rel_idx_o   = rel_idx_q;
+  assign rel_present_o = rel_present_q;
+  assign rel_valid_o   = rel_valid_q;
+  assign rel_idx_o     = rel_idx_q;
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_rel_twice, rel_valid_o && (rel_fast_i[rel_idx_o] || rel_req_i[rel_idx_o]))
+  `WF_ASSERT_NEVER(a_rel_present,
+                   rel_present_o != ({{(NumHomeIdx - 1) {1'b0}}, rel_valid_q} << rel_idx_q))
 
 endmodule

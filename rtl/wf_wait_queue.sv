@@ -13,6 +13,7 @@ module wf_wait_queue
     input req_flit_t push_req_i,
     input logic remove_i,
     input logic [WaitDepth-1:0] remove_sel_i,  // one-hot
+    input logic [WaitDepth-1:0] remove_from_i,  // removed entry and those above
     input logic hold_i,
     input logic [WaitDepth-1:0] hold_sel_i,  // one-hot
     input set_t hold_set_i,
@@ -41,7 +42,7 @@ module wf_wait_queue
     input local_addr_t [NumReqClasses-1:0] push_lines_i,
     input logic [NumReqClasses-1:0] push_rel_same_i,  // head line is the released line
     input logic [NumReqClasses-1:0] push_class_i,  // one-hot
-    input home_idx_t rel_idx_i,
+    input logic [NumHomeIdx-1:0] rel_sel_i,  // one-hot
     output logic [WaitDepth-1:0] rel_same_o
 );
 
@@ -75,14 +76,10 @@ module wf_wait_queue
 
   // COLLAPSE, HOLD AND PUSH
   // Entries from the removed one up shift down by one, so entry order stays arrival order.
-  // The shift mask and the push slot come from one-hot selects and the count, not from an
-  // encoded index.
+  // The shift mask and the push slot come from masks and the count, not from an encoded index.
   always_comb begin
-    logic at_or_above;
-    at_or_above = 1'b0;
     for (int unsigned i = 0; i < WaitDepth; i++) begin
-      at_or_above = at_or_above || remove_sel_i[i];
-      shift[i] = remove_i && at_or_above;
+      shift[i] = remove_i && remove_from_i[i];
       tail_sel[i] = remove_i ? count_q == CntW'(i + 1) : count_q == CntW'(i);
       push_sel[i] = push_i && tail_sel[i];
     end
@@ -192,12 +189,7 @@ module wf_wait_queue
   always_comb begin
     for (int unsigned w = 0; w < WaitDepth; w++) begin
       line[w] = line_local(req_q[w].addr);
-      rel_same_o[w] = 1'b0;
-      for (int unsigned s = 0; s < NumHomeIdx; s++) begin
-        if (rel_idx_i == home_idx_t'(s)) begin
-          rel_same_o[w] = rel_same_o[w] | slots_q[w][s];
-        end
-      end
+      rel_same_o[w] = (slots_q[w] & rel_sel_i) != '0;
     end
   end
 
@@ -238,5 +230,20 @@ module wf_wait_queue
   `WF_ASSERT_NEVER(a_hold_empty, hold_i && (hold_sel_i & ~valid_o) != '0)
   `WF_ASSERT_NEVER(a_hold_and_remove, hold_i && remove_i)
   `WF_ASSERT_NEVER(a_hold_twice, hold_i && (hold_sel_i & holding_q) != '0)
+
+`ifndef SYNTHESIS
+  logic [WaitDepth-1:0] remove_above;
+
+  always_comb begin
+    logic above;
+    above = 1'b0;
+    for (int unsigned i = 0; i < WaitDepth; i++) begin
+      above = above || remove_sel_i[i];
+      remove_above[i] = above;
+    end
+  end
+
+  `WF_ASSERT_NEVER(a_remove_from, remove_i && remove_from_i != remove_above)
+`endif
 
 endmodule

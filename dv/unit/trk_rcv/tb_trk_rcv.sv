@@ -47,6 +47,7 @@ module tb_trk_rcv;
   way_mask_t held_ways;
   logic rel_valid;
   home_idx_t rel_idx;
+  logic [NumHomeIdx-1:0] rel_sel;
   logic [NumHomeIdx-1:0] rel_fast;
   logic [NumHomeIdx-1:0] holder_waiter;
   logic [1:0] move_valid;
@@ -134,6 +135,7 @@ module tb_trk_rcv;
       .held_ways_o      (held_ways),
       .rel_valid_i      (rel_valid),
       .rel_idx_i        (rel_idx),
+      .rel_sel_i        (rel_sel),
       .rel_fast_i       (rel_fast),
       .holder_waiter_o  (holder_waiter),
       .move_valid_i     (move_valid),
@@ -162,6 +164,7 @@ module tb_trk_rcv;
       .alloc_reuse_i    (alloc_reuse),
       .rel_valid_o      (rel_valid),
       .rel_idx_o        (rel_idx),
+      .rel_sel_o        (rel_sel),
       .rel_fast_o       (rel_fast),
       .holder_waiter_i  (holder_waiter),
       .rcv_leave_i      (rcv_req_ready),
