@@ -216,7 +216,6 @@ module wf_req_ingress
   local_addr_t [CamLookups-1:0] head_line;
   local_addr_t [CamLookups-1:0] lookup_line;
   local_addr_t alloc_line;
-  local_addr_t alloc_line_other;
   logic [CamLookups-1:0] cam_rel_hit;
   logic [1:0] cam_move;
   trk_t [1:0] cam_move_trk;
@@ -506,7 +505,7 @@ module wf_req_ingress
       .slot_alloc_sel_i (alloc_slot),
       .slot_alloc_rel_i (rel_valid_i),
       .slot_alloc_hold_i(!rel_valid_i && any_holding),
-      .slot_alloc_line_i(alloc_line_other),
+      .slot_alloc_line_i(line_local(hold_req.addr)),
       .push_slots_i     (cam_match),
       .push_lines_i     (head_line),
       .push_rel_same_i  (cam_rel_hit),
@@ -525,18 +524,7 @@ module wf_req_ingress
 
   assign handoff_trk  = gen_any ? gen_pick : trk_t'(HoffTrkBase);
   assign handoff_slot = gen_any ? gen_onehot : trk_mask_t'(1) << HoffTrkBase;
-  assign alloc_line   = rel_valid_i ? rel_line : alloc_line_other;
-
-  // The wait queue compares its lines with this copy, which leaves out the released line.
-  always_comb begin
-    if (any_holding) begin
-      alloc_line_other = line_local(hold_req.addr);
-    end else if (rcv_turn_q) begin
-      alloc_line_other = line_local(rcv_req.addr);
-    end else begin
-      alloc_line_other = line_local(admit_req.addr);
-    end
-  end
+  assign alloc_line   = rel_valid_i ? rel_line : line_local(alloc_req_o.addr);
 
   always_comb begin
     alloc_kind_o  = ALLOC_HANDOFF;
@@ -681,8 +669,8 @@ module wf_req_ingress
   end
 
   `WF_ASSERT_NEVER(a_rel_match_line, rel_valid_i && rel_match != rel_match_line)
-  `WF_ASSERT_NEVER(a_alloc_line_other, alloc_valid_o && !rel_valid_i && alloc_line != line_local(
-                   alloc_req_o.addr))
+  `WF_ASSERT_NEVER(a_push_alloc_line,
+                   wq_push && !rel_valid_i && !any_holding && alloc_line != head_line[class_sel])
   `WF_ASSERT_NEVER(
       a_push_rel_same,
       rel_valid_i && wq_push && cam_rel_hit[class_sel] != (rel_line == head_line[class_sel]))

@@ -37,7 +37,7 @@ module wf_wait_queue
     input trk_mask_t slot_alloc_sel_i,
     input logic slot_alloc_rel_i,  // the released slot's line
     input logic slot_alloc_hold_i,  // the oldest holding waiter's line
-    input local_addr_t slot_alloc_line_i,  // unused on release
+    input local_addr_t slot_alloc_line_i,  // the oldest holding waiter's line
     input logic [NumReqClasses-1:0][NumHomeIdx-1:0] push_slots_i,  // per class head
     input local_addr_t [NumReqClasses-1:0] push_lines_i,
     input logic [NumReqClasses-1:0] push_rel_same_i,  // head line is the released line
@@ -173,14 +173,21 @@ module wf_wait_queue
 
   // The mask of each class head is updated first and the admitted class picked last. On a
   // release the CAM compares the head lines with the released slot itself, so the wide read of
-  // the released line is not compared here.
+  // the released line is not compared here. An admission cycle that pushes writes the pushed
+  // head's own line into the allocation slot, so its bit is set without waiting for the
+  // class grant. The slot stays free then, and the bit is written again when it is taken.
   logic [NumReqClasses-1:0] push_alloc_same;
 
   always_comb begin
     push_slots = '0;
     for (int unsigned c = 0; c < NumReqClasses; c++) begin
-      push_alloc_same[c] = slot_alloc_rel_i ? push_rel_same_i[c] :
-          slot_alloc_line_i == push_lines_i[c];
+      if (slot_alloc_rel_i) begin
+        push_alloc_same[c] = push_rel_same_i[c];
+      end else if (slot_alloc_hold_i) begin
+        push_alloc_same[c] = slot_alloc_line_i == push_lines_i[c];
+      end else begin
+        push_alloc_same[c] = 1'b1;
+      end
       push_slots = push_slots | (slot_update(push_slots_i[c], slot_binv_line_i == push_lines_i[c],
                                              push_alloc_same[c]) & {NumHomeIdx{push_class_i[c]}});
     end
