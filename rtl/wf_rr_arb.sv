@@ -31,12 +31,10 @@ module wf_rr_arb #(
 
   logic [N-1:0] mask_q;  // requesters above the last grant
   logic [N-1:0] masked;
-  logic [N-1:0] pick_from;
   logic [N-1:0] gnt;
 
   assign masked = req_i & mask_q;
-  assign pick_from = (|masked) ? masked : req_i;
-  assign gnt = lowest(pick_from);
+  assign gnt = (|masked) ? lowest(masked) : lowest(req_i);
   assign valid_o = |req_i;
   assign gnt_o = gnt;
 
@@ -51,19 +49,16 @@ module wf_rr_arb #(
   end
 
   // PRIORITY MASK
-  // The bits above the grant are the prefix of the requests it was picked from, so the mask
-  // does not wait for the pick of the lowest one.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mask_q <= '0;
     end else if (advance_i && valid_o) begin
-      mask_q <= prefix_or(pick_from) << 1;
+      mask_q <= prefix_or(gnt) << 1;
     end
   end
 
   // ASSERTIONS
   `WF_ASSERT(a_gnt_onehot, $onehot0(gnt_o))
-  `WF_ASSERT(a_mask_from_gnt, prefix_or(pick_from) == prefix_or(gnt))
   `WF_ASSERT(a_gnt_in_req, (gnt_o & ~req_i) == '0)
   `WF_ASSERT(a_gnt_when_req, valid_o == (gnt_o != '0))
 
