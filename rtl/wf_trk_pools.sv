@@ -47,6 +47,32 @@ module wf_trk_pools
     return acc;
   endfunction
 
+  // Saturating count of the set bits, as at-least-one, two and three flags, added in a tree
+  function automatic logic [2:0] trk_count3(trk_mask_t value);
+    logic [NumTrk-1:0][2:0] node;
+    int unsigned width;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      node[i] = {2'b00, value[i]};
+    end
+    width = NumTrk;
+    while (width > 1) begin
+      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
+        if (2 * i + 1 < width) begin
+          node[i] = {
+            node[2*i][2] | node[2*i+1][2] | (node[2*i][1] & node[2*i+1][0]) |
+                (node[2*i][0] & node[2*i+1][1]),
+            node[2*i][1] | node[2*i+1][1] | (node[2*i][0] & node[2*i+1][0]),
+            node[2*i][0] | node[2*i+1][0]
+          };
+        end else begin
+          node[i] = node[2*i];
+        end
+      end
+      width = (width + 1) / 2;
+    end
+    return node[0];
+  endfunction
+
   function automatic trk_t trk_encode(trk_mask_t onehot);
     trk_t idx;
     idx = '0;
@@ -100,27 +126,25 @@ module wf_trk_pools
   // taken by the result only picks which count applies, so the late result does not pass the
   // spill scan.
   trk_mask_t gen_idle;
-  trk_mask_t gen_second;
-  trk_mask_t gen_third;
   trk_mask_t rsv_idle;
-  trk_mask_t rsv_second;
+  logic [2:0] gen_count;
+  logic [1:0] rsv_count;  // one and two only
   logic gen_taken;
   logic rsv_taken;
   logic gen_one;
   logic gen_two;
   logic rsv_left;
 
-  assign gen_idle   = free_i & GenMask;
-  assign gen_second = gen_idle & (trk_prefix(gen_idle) << 1);
-  assign gen_third  = gen_second & (trk_prefix(gen_second) << 1);
-  assign rsv_idle   = free_i & BinvMask;
-  assign rsv_second = rsv_idle & (trk_prefix(rsv_idle) << 1);
-  assign gen_taken  = (gen_idle & res_binv_dec) != '0;
-  assign rsv_taken  = (rsv_idle & res_binv_dec) != '0;
-  assign gen_one    = gen_taken ? (|gen_second) : (|gen_idle);
-  assign gen_two    = gen_taken ? (|gen_third) : (|gen_second);
-  assign rsv_left   = rsv_taken ? (|rsv_second) : (|rsv_idle);
-  assign gen_any_o  = !(|binv_need_i) && (rsv_left ? gen_one : gen_two);
+  assign gen_idle  = free_i & GenMask;
+  assign rsv_idle  = free_i & BinvMask;
+  assign gen_count = trk_count3(gen_idle);
+  assign rsv_count = 2'(trk_count3(rsv_idle));
+  assign gen_taken = (gen_idle & res_binv_dec) != '0;
+  assign rsv_taken = (rsv_idle & res_binv_dec) != '0;
+  assign gen_one   = gen_taken ? gen_count[1] : gen_count[0];
+  assign gen_two   = gen_taken ? gen_count[2] : gen_count[1];
+  assign rsv_left  = rsv_taken ? rsv_count[1] : rsv_count[0];
+  assign gen_any_o = !(|binv_need_i) && (rsv_left ? gen_one : gen_two);
 
   // ALLOCATED TRACKER
   // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
