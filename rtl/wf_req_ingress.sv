@@ -16,6 +16,7 @@ module wf_req_ingress
     output logic        [NumReqClasses-1:0]          req_crd_rtn_o,
     // tracker allocation
     input  trk_mask_t                                gen_free_i,
+    input  logic                                     gen_any_i,          // gen_free_i is not empty
     input  logic                                     hoff_free_i,
     input  logic        [    NumRcvTrk-1:0]          rcv_free_i,
     // recovery requests from the RAS unit
@@ -42,6 +43,7 @@ module wf_req_ingress
     // releases and moves
     input  logic                                     rel_valid_i,
     input  home_idx_t                                rel_idx_i,
+    input  logic        [   NumHomeIdx-1:0]          rel_sel_i,          // rel_idx_i, one-hot
     input  logic        [   NumHomeIdx-1:0]          rel_fast_i,
     output logic        [   NumHomeIdx-1:0]          holder_waiter_o,
     input  logic        [              1:0]          move_valid_i,
@@ -87,6 +89,15 @@ module wf_req_ingress
       acc = acc | (acc << shift);
     end
     return value & ~(acc << 1);
+  endfunction
+
+  function automatic logic [WaitDepth-1:0] wq_prefix(logic [WaitDepth-1:0] value);
+    logic [WaitDepth-1:0] acc;
+    acc = value;
+    for (int unsigned shift = 1; shift < WaitDepth; shift = shift << 1) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
   endfunction
 
   function automatic logic [WqIdxW-1:0] wq_encode(logic [WaitDepth-1:0] onehot);
@@ -205,6 +216,7 @@ module wf_req_ingress
   local_addr_t [CamLookups-1:0] head_line;
   local_addr_t [CamLookups-1:0] lookup_line;
   local_addr_t alloc_line;
+  logic [CamLookups-1:0] cam_rel_hit;
   logic [1:0] cam_move;
   trk_t [1:0] cam_move_trk;
   logic [1:0][CwW-1:0] cam_move_cw;
@@ -258,9 +270,11 @@ module wf_req_ingress
       .rel_fast_i       (rel_fast_i),
       .rel_valid_i      (rel_valid_i),
       .rel_idx_i        (rel_idx_i),
+      .rel_sel_i        (rel_sel_i),
       .waiter_set_i     (waiter_set),
       .lookup_line_i    (lookup_line),
       .match_o          (cam_match),
+      .rel_hit_o        (cam_rel_hit),
       .rel_line_o       (rel_line),
       .rel_set_o        (rel_set),
       .rel_way_o        (rel_way),
@@ -286,7 +300,7 @@ module wf_req_ingress
   logic [NumReqClasses-1:0] head_ok;
   logic [NumReqClasses-1:0][WaitDepth-1:0] wq_hit;
 
-  assign gen_any = |gen_free_i;
+  assign gen_any = gen_any_i;
   assign gen_onehot = trk_lowest(gen_free_i);
   assign gen_pick = trk_encode(gen_onehot);
   assign any_holding = |wq_holding;
@@ -432,6 +446,12 @@ module wf_req_ingress
   assign wq_remove = rel_take || hold_take;
   assign wq_remove_sel = rel_valid_i ? rel_onehot : hold_onehot;
 
+  // The entries that shift are found from the match masks themselves, which skips the pick of
+  // the lowest entry.
+  logic [WaitDepth-1:0] wq_remove_from;
+
+  assign wq_remove_from = wq_prefix(rel_valid_i ? rel_match : wq_holding);
+
   // WAITER READS
   // The chosen waiters are read through their one-hot selects.
   req_flit_t rel_req;
@@ -462,6 +482,7 @@ module wf_req_ingress
       .push_req_i       (admit_req),
       .remove_i         (wq_remove),
       .remove_sel_i     (wq_remove_sel),
+      .remove_from_i    (wq_remove_from),
       .hold_i           (wq_hold),
       .hold_sel_i       (rel_onehot),
       .hold_set_i       (rel_set),
@@ -484,11 +505,12 @@ module wf_req_ingress
       .slot_alloc_sel_i (alloc_slot),
       .slot_alloc_rel_i (rel_valid_i),
       .slot_alloc_hold_i(!rel_valid_i && any_holding),
-      .slot_alloc_line_i(alloc_line),
+      .slot_alloc_line_i(line_local(hold_req.addr)),
       .push_slots_i     (cam_match),
       .push_lines_i     (head_line),
+      .push_rel_same_i  (cam_rel_hit),
       .push_class_i     (push_class),
-      .rel_idx_i        (rel_idx_i),
+      .rel_sel_i        (rel_sel_i),
       .rel_same_o       (wq_rel_same)
   );
 
@@ -647,6 +669,11 @@ module wf_req_ingress
   end
 
   `WF_ASSERT_NEVER(a_rel_match_line, rel_valid_i && rel_match != rel_match_line)
+  `WF_ASSERT_NEVER(a_push_alloc_line,
+                   wq_push && !rel_valid_i && !any_holding && alloc_line != head_line[class_sel])
+  `WF_ASSERT_NEVER(
+      a_push_rel_same,
+      rel_valid_i && wq_push && cam_rel_hit[class_sel] != (rel_line == head_line[class_sel]))
   `WF_ASSERT(a_one_alloc, $countones({rel_take, hold_take, admit_new, admit_bad, rcv_admit}) <= 1)
   `WF_ASSERT(a_one_admit, $countones(fifo_pop) <= 1)
   `WF_ASSERT_NEVER(

@@ -11,6 +11,7 @@ module wf_tracker_table
     input  logic                                       init_done_i,
     // pools
     output trk_mask_t                                  gen_free_o,
+    output logic                                       gen_any_o,
     output logic                                       hoff_free_o,
     output logic          [ NumRcvTrk-1:0]             rcv_free_o,
     // allocation from ingress
@@ -25,6 +26,7 @@ module wf_tracker_table
     // releases and moves
     output logic                                       rel_valid_o,
     output home_idx_t                                  rel_idx_o,
+    output logic          [NumHomeIdx-1:0]             rel_sel_o,          // rel_idx_o, one-hot
     output logic          [NumHomeIdx-1:0]             rel_fast_o,
     input  logic          [NumHomeIdx-1:0]             holder_waiter_i,
     input  logic                                       rcv_leave_i,
@@ -350,6 +352,7 @@ module wf_tracker_table
       .res_i        (res_i),
       .binv_alloc_o (res_binv_dec),
       .gen_free_o   (gen_free_o),
+      .gen_any_o    (gen_any_o),
       .hoff_free_o  (hoff_free_o),
       .rcv_free_o   (rcv_free_o),
       .binv_avail_o (binv_avail_o),
@@ -486,6 +489,7 @@ module wf_tracker_table
 
   assign rel_req = {cw_rel_req, trk_rel_req};
   assign rel_fast_o = {cw_rel_fast, trk_rel_fast};
+  assign rel_sel_o = rel_present;
 
   wf_trk_release u_release (
       .clk_i        (clk_i),

@@ -16,6 +16,7 @@ module wf_trk_pools
     // verilator lint_on UNUSEDSIGNAL
     output trk_mask_t                  binv_alloc_o,
     output trk_mask_t                  gen_free_o,
+    output logic                       gen_any_o,
     output logic                       hoff_free_o,
     output logic       [NumRcvTrk-1:0] rcv_free_o,
     output logic                       binv_avail_o,
@@ -44,6 +45,32 @@ module wf_trk_pools
       acc = acc | (acc >> shift);
     end
     return acc;
+  endfunction
+
+  // Saturating count of the set bits, as at-least-one, two and three flags, added in a tree
+  function automatic logic [2:0] trk_count3(trk_mask_t value);
+    logic [NumTrk-1:0][2:0] node;
+    int unsigned width;
+    for (int unsigned i = 0; i < NumTrk; i++) begin
+      node[i] = {2'b00, value[i]};
+    end
+    width = NumTrk;
+    while (width > 1) begin
+      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
+        if (2 * i + 1 < width) begin
+          node[i] = {
+            node[2*i][2] | node[2*i+1][2] | (node[2*i][1] & node[2*i+1][0]) |
+                (node[2*i][0] & node[2*i+1][1]),
+            node[2*i][1] | node[2*i+1][1] | (node[2*i][0] & node[2*i+1][0]),
+            node[2*i][0] | node[2*i+1][0]
+          };
+        end else begin
+          node[i] = node[2*i];
+        end
+      end
+      width = (width + 1) / 2;
+    end
+    return node[0];
   endfunction
 
   function automatic trk_t trk_encode(trk_mask_t onehot);
@@ -93,6 +120,32 @@ module wf_trk_pools
   assign gen_free_o = (|binv_need_i) ? '0 : gen_avail & ~(rsv_any ? '0 : spill);
   assign binv_alloc_o = res_binv_dec;
 
+  // ANY GENERAL TRACKER
+  // Ingress only needs to know that gen_free_o is not empty, and it needs it early. The free
+  // counts (one, two or three at least) come from the entry registers, and the BINV tracker
+  // taken by the result only picks which count applies, so the late result does not pass the
+  // spill scan.
+  trk_mask_t gen_idle;
+  trk_mask_t rsv_idle;
+  logic [2:0] gen_count;
+  logic [1:0] rsv_count;  // one and two only
+  logic gen_taken;
+  logic rsv_taken;
+  logic gen_one;
+  logic gen_two;
+  logic rsv_left;
+
+  assign gen_idle  = free_i & GenMask;
+  assign rsv_idle  = free_i & BinvMask;
+  assign gen_count = trk_count3(gen_idle);
+  assign rsv_count = 2'(trk_count3(rsv_idle));
+  assign gen_taken = (gen_idle & res_binv_dec) != '0;
+  assign rsv_taken = (rsv_idle & res_binv_dec) != '0;
+  assign gen_one   = gen_taken ? gen_count[1] : gen_count[0];
+  assign gen_two   = gen_taken ? gen_count[2] : gen_count[1];
+  assign rsv_left  = rsv_taken ? rsv_count[1] : rsv_count[0];
+  assign gen_any_o = !(|binv_need_i) && (rsv_left ? gen_one : gen_two);
+
   // ALLOCATED TRACKER
   // Ingress takes the lowest tracker of gen_free_o, else the hand-off tracker, or the releasing
   // tracker itself on reuse, and a recovery takes the lowest free recovery tracker. The same
@@ -125,6 +178,7 @@ module wf_trk_pools
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_gen_free_busy, (gen_free_o & ~free_i) != '0)
+  `WF_ASSERT_NEVER(a_gen_any, gen_any_o != (|gen_free_o))
   `WF_ASSERT_NEVER(a_gen_free_binv, binv_avail_o && gen_free_o[binv_trk_o])
   `WF_ASSERT_NEVER(a_binv_trk_busy, binv_avail_o && !avail[binv_trk_o])
   `WF_ASSERT_NEVER(a_res_binv_busy, res_valid_i && res_i.binv_valid && !free_i[res_i.binv_trk])

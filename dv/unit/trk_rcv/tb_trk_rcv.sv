@@ -26,6 +26,7 @@ module tb_trk_rcv;
   req_flit_t req;
   logic [NumReqClasses-1:0] req_crd_rtn;
   trk_mask_t gen_free;
+  logic gen_any;
   logic hoff_free;
   logic [NumRcvTrk-1:0] rcv_free;
   logic rcv_req_valid;
@@ -47,6 +48,7 @@ module tb_trk_rcv;
   way_mask_t held_ways;
   logic rel_valid;
   home_idx_t rel_idx;
+  logic [NumHomeIdx-1:0] rel_sel;
   logic [NumHomeIdx-1:0] rel_fast;
   logic [NumHomeIdx-1:0] holder_waiter;
   logic [1:0] move_valid;
@@ -112,6 +114,7 @@ module tb_trk_rcv;
       .req_i            (req),
       .req_crd_rtn_o    (req_crd_rtn),
       .gen_free_i       (gen_free),
+      .gen_any_i        (gen_any),
       .hoff_free_i      (hoff_free),
       .rcv_free_i       (rcv_free),
       .rcv_req_valid_i  (rcv_req_valid),
@@ -134,6 +137,7 @@ module tb_trk_rcv;
       .held_ways_o      (held_ways),
       .rel_valid_i      (rel_valid),
       .rel_idx_i        (rel_idx),
+      .rel_sel_i        (rel_sel),
       .rel_fast_i       (rel_fast),
       .holder_waiter_o  (holder_waiter),
       .move_valid_i     (move_valid),
@@ -149,6 +153,7 @@ module tb_trk_rcv;
       .slice_id_i       (slice_id),
       .init_done_i      (init_done),
       .gen_free_o       (gen_free),
+      .gen_any_o        (gen_any),
       .hoff_free_o      (hoff_free),
       .rcv_free_o       (rcv_free),
       .alloc_valid_i    (alloc_valid),
@@ -161,6 +166,7 @@ module tb_trk_rcv;
       .alloc_reuse_i    (alloc_reuse),
       .rel_valid_o      (rel_valid),
       .rel_idx_o        (rel_idx),
+      .rel_sel_o        (rel_sel),
       .rel_fast_o       (rel_fast),
       .holder_waiter_i  (holder_waiter),
       .rcv_leave_i      (rcv_req_ready),
