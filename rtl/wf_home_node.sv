@@ -126,6 +126,7 @@ module wf_home_node
 
   // INGRESS AND TRACKER SIGNALS
   trk_mask_t                             gen_free;
+  logic                                  gen_any;
   logic                                  hoff_free;
   logic                                  alloc_valid;
   alloc_kind_e                           alloc_kind;
@@ -137,6 +138,7 @@ module wf_home_node
   logic                                  alloc_reuse;
   logic                                  rel_valid;
   home_idx_t                             rel_idx;
+  logic          [NumHomeIdx-1:0]        rel_sel;
   logic          [NumHomeIdx-1:0]        rel_fast;
   logic          [NumHomeIdx-1:0]        holder_waiter;
   logic          [1:0]                   move_valid;
@@ -219,6 +221,7 @@ module wf_home_node
     .req_i             (req_i),
     .req_crd_rtn_o     (req_crd_rtn_o),
     .gen_free_i        (gen_free),
+    .gen_any_i         (gen_any),
     .hoff_free_i       (hoff_free),
     .rcv_free_i        (rcv_free),
     .rcv_req_valid_i   (rcv_req_valid),
@@ -241,6 +244,7 @@ module wf_home_node
     .held_ways_o       (held_ways),
     .rel_valid_i       (rel_valid),
     .rel_idx_i         (rel_idx),
+    .rel_sel_i         (rel_sel),
     .rel_fast_i        (rel_fast),
     .holder_waiter_o   (holder_waiter),
     .move_valid_i      (move_valid),
@@ -257,6 +261,7 @@ module wf_home_node
     .slice_id_i        (slice_id_i),
     .init_done_i       (init_done),
     .gen_free_o        (gen_free),
+    .gen_any_o         (gen_any),
     .hoff_free_o       (hoff_free),
     .rcv_free_o        (rcv_free),
     .alloc_valid_i     (alloc_valid),
@@ -269,6 +274,7 @@ module wf_home_node
     .alloc_reuse_i     (alloc_reuse),
     .rel_valid_o       (rel_valid),
     .rel_idx_o         (rel_idx),
+    .rel_sel_o         (rel_sel),
     .rel_fast_o        (rel_fast),
     .holder_waiter_i   (holder_waiter),
     .rcv_leave_i       (rcv_req_ready),

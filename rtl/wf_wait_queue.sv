@@ -13,6 +13,7 @@ module wf_wait_queue
     input req_flit_t push_req_i,
     input logic remove_i,
     input logic [WaitDepth-1:0] remove_sel_i,  // one-hot
+    input logic [WaitDepth-1:0] remove_from_i,  // removed entry and those above
     input logic hold_i,
     input logic [WaitDepth-1:0] hold_sel_i,  // one-hot
     input set_t hold_set_i,
@@ -36,11 +37,12 @@ module wf_wait_queue
     input trk_mask_t slot_alloc_sel_i,
     input logic slot_alloc_rel_i,  // the released slot's line
     input logic slot_alloc_hold_i,  // the oldest holding waiter's line
-    input local_addr_t slot_alloc_line_i,
+    input local_addr_t slot_alloc_line_i,  // the oldest holding waiter's line
     input logic [NumReqClasses-1:0][NumHomeIdx-1:0] push_slots_i,  // per class head
     input local_addr_t [NumReqClasses-1:0] push_lines_i,
+    input logic [NumReqClasses-1:0] push_rel_same_i,  // head line is the released line
     input logic [NumReqClasses-1:0] push_class_i,  // one-hot
-    input home_idx_t rel_idx_i,
+    input logic [NumHomeIdx-1:0] rel_sel_i,  // one-hot
     output logic [WaitDepth-1:0] rel_same_o
 );
 
@@ -74,14 +76,10 @@ module wf_wait_queue
 
   // COLLAPSE, HOLD AND PUSH
   // Entries from the removed one up shift down by one, so entry order stays arrival order.
-  // The shift mask and the push slot come from one-hot selects and the count, not from an
-  // encoded index.
+  // The shift mask and the push slot come from masks and the count, not from an encoded index.
   always_comb begin
-    logic at_or_above;
-    at_or_above = 1'b0;
     for (int unsigned i = 0; i < WaitDepth; i++) begin
-      at_or_above = at_or_above || remove_sel_i[i];
-      shift[i] = remove_i && at_or_above;
+      shift[i] = remove_i && remove_from_i[i];
       tail_sel[i] = remove_i ? count_q == CntW'(i + 1) : count_q == CntW'(i);
       push_sel[i] = push_i && tail_sel[i];
     end
@@ -173,25 +171,32 @@ module wf_wait_queue
     return next;
   endfunction
 
-  // The mask of each class head is updated first and the admitted class picked last.
+  // The mask of each class head is updated first and the admitted class picked last. On a
+  // release the CAM compares the head lines with the released slot itself, so the wide read of
+  // the released line is not compared here. An admission cycle that pushes writes the pushed
+  // head's own line into the allocation slot, so its bit is set without waiting for the
+  // class grant. The slot stays free then, and the bit is written again when it is taken.
+  logic [NumReqClasses-1:0] push_alloc_same;
+
   always_comb begin
     push_slots = '0;
     for (int unsigned c = 0; c < NumReqClasses; c++) begin
-      push_slots = push_slots |
-          (slot_update(push_slots_i[c], slot_binv_line_i == push_lines_i[c],
-                       slot_alloc_line_i == push_lines_i[c]) & {NumHomeIdx{push_class_i[c]}});
+      if (slot_alloc_rel_i) begin
+        push_alloc_same[c] = push_rel_same_i[c];
+      end else if (slot_alloc_hold_i) begin
+        push_alloc_same[c] = slot_alloc_line_i == push_lines_i[c];
+      end else begin
+        push_alloc_same[c] = 1'b1;
+      end
+      push_slots = push_slots | (slot_update(push_slots_i[c], slot_binv_line_i == push_lines_i[c],
+                                             push_alloc_same[c]) & {NumHomeIdx{push_class_i[c]}});
     end
   end
 
   always_comb begin
     for (int unsigned w = 0; w < WaitDepth; w++) begin
       line[w] = line_local(req_q[w].addr);
-      rel_same_o[w] = 1'b0;
-      for (int unsigned s = 0; s < NumHomeIdx; s++) begin
-        if (rel_idx_i == home_idx_t'(s)) begin
-          rel_same_o[w] = rel_same_o[w] | slots_q[w][s];
-        end
-      end
+      rel_same_o[w] = (slots_q[w] & rel_sel_i) != '0;
     end
   end
 
@@ -298,6 +303,19 @@ module wf_wait_queue
 
   `WF_ASSERT_IMPLIES(a_watch_queued, watch_q,
                      CntW'(watch_idx_q) < count_q && req_q[watch_idx_q] == watch_req_q)
+
+  logic [WaitDepth-1:0] remove_above;
+
+  always_comb begin
+    logic above;
+    above = 1'b0;
+    for (int unsigned i = 0; i < WaitDepth; i++) begin
+      above = above || remove_sel_i[i];
+      remove_above[i] = above;
+    end
+  end
+
+  `WF_ASSERT_NEVER(a_remove_from, remove_i && remove_from_i != remove_above)
 `endif
 
 endmodule

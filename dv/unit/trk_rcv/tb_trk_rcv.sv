@@ -7,6 +7,7 @@ module tb_trk_rcv;
   localparam int unsigned PipeDepth = 3;
   localparam int unsigned ReadDelay = 5;
   localparam int unsigned AckDelay = 3;
+  localparam int unsigned AckWaitLimit = 8;
   localparam trk_mask_t RcvMask = trk_mask_t'(((64'd1 << NumRcvTrk) - 64'd1) << RcvTrkBase);
 
   // CLOCK AND RESET
@@ -25,6 +26,7 @@ module tb_trk_rcv;
   req_flit_t req;
   logic [NumReqClasses-1:0] req_crd_rtn;
   trk_mask_t gen_free;
+  logic gen_any;
   logic hoff_free;
   logic [NumRcvTrk-1:0] rcv_free;
   logic rcv_req_valid;
@@ -46,6 +48,7 @@ module tb_trk_rcv;
   way_mask_t held_ways;
   logic rel_valid;
   home_idx_t rel_idx;
+  logic [NumHomeIdx-1:0] rel_sel;
   logic [NumHomeIdx-1:0] rel_fast;
   logic [NumHomeIdx-1:0] holder_waiter;
   logic [1:0] move_valid;
@@ -67,6 +70,7 @@ module tb_trk_rcv;
   trk_mask_t snp_hold;
   trk_mask_t snp_done;
   logic [NumHomeIdx-1:0] comp_ack;
+  logic [NumHomeIdx-1:0] ack_wait;
   logic qry_start_valid;
   trk_t qry_start_trk;
   local_addr_t qry_start_addr;
@@ -110,6 +114,7 @@ module tb_trk_rcv;
       .req_i            (req),
       .req_crd_rtn_o    (req_crd_rtn),
       .gen_free_i       (gen_free),
+      .gen_any_i        (gen_any),
       .hoff_free_i      (hoff_free),
       .rcv_free_i       (rcv_free),
       .rcv_req_valid_i  (rcv_req_valid),
@@ -132,6 +137,7 @@ module tb_trk_rcv;
       .held_ways_o      (held_ways),
       .rel_valid_i      (rel_valid),
       .rel_idx_i        (rel_idx),
+      .rel_sel_i        (rel_sel),
       .rel_fast_i       (rel_fast),
       .holder_waiter_o  (holder_waiter),
       .move_valid_i     (move_valid),
@@ -147,6 +153,7 @@ module tb_trk_rcv;
       .slice_id_i       (slice_id),
       .init_done_i      (init_done),
       .gen_free_o       (gen_free),
+      .gen_any_o        (gen_any),
       .hoff_free_o      (hoff_free),
       .rcv_free_o       (rcv_free),
       .alloc_valid_i    (alloc_valid),
@@ -159,6 +166,7 @@ module tb_trk_rcv;
       .alloc_reuse_i    (alloc_reuse),
       .rel_valid_o      (rel_valid),
       .rel_idx_o        (rel_idx),
+      .rel_sel_o        (rel_sel),
       .rel_fast_o       (rel_fast),
       .holder_waiter_i  (holder_waiter),
       .rcv_leave_i      (rcv_req_ready),
@@ -184,6 +192,7 @@ module tb_trk_rcv;
       .snp_done_i       (snp_done),
       .snp_timeout_i    (snp_timeout),
       .comp_ack_i       (comp_ack),
+      .ack_wait_o       (ack_wait),
       .qry_start_valid_o(qry_start_valid),
       .qry_start_trk_o  (qry_start_trk),
       .qry_start_addr_o (qry_start_addr),
@@ -476,9 +485,15 @@ module tb_trk_rcv;
         dout_done[douts_done[0].trk] <= 1'b1;
         void'(douts_done.pop_front());
       end
+      // The snoop unit passes a COMP_ACK only to an index that waits for one, and an error
+      // completion needs none, so an ACK that finds no wait within a few cycles is dropped.
       if (acks.size() > 0 && acks[0].when <= cycle) begin
-        comp_ack[acks[0].idx] <= 1'b1;
-        void'(acks.pop_front());
+        if (ack_wait[acks[0].idx]) begin
+          comp_ack[acks[0].idx] <= 1'b1;
+          void'(acks.pop_front());
+        end else if (cycle > acks[0].when + AckWaitLimit) begin
+          void'(acks.pop_front());
+        end
       end
       if (wb_rsv_valid) begin
         rsv_seen.push_back('{cycle, wb_rsv_trk, wb_rsv_addr});
