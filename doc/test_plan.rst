@@ -246,7 +246,7 @@ Errors, timeouts and recovery
      - ``top_ue_state_scrub``, ``top_scrub_meet``, ``top_all_lost``, ``top_rcv_queue_held``,
        ``top_timeout_query``, ``top_timeout_query_no_owner``
      - ``query_owner``, ``query_no_owner``, ``recovery_queue_full``,
-       ``recovery_post_refused``
+       ``recovery_post_refused``, ``race.rcv_post_refused``
 
 Design review
 -------------
@@ -313,7 +313,7 @@ that show each row's case was reached are:
    * - 29
      - ``cg_apb.write.failed_lo``, ``cg_apb.write.failed_hi``
    * - 31
-     - ``recovery_queue_full``, ``recovery_post_refused``
+     - ``recovery_queue_full``, ``recovery_post_refused``, ``race.rcv_post_refused``
    * - 33
      - ``alloc_error``
    * - 34

@@ -168,13 +168,6 @@ before any buffering. No layout has been run.
   reads the released line out of the CAM, and that line is compared with every waiter. Paths
   from the tracker table into the snoop unit's timeout counters and into its own replay
   registers miss by up to 303 ps in the large build.
-- No top-level test builds the full recovery queue of held lines (design review row 31), and the
-  DAT-in source check is covered only by its assertion (row 34). The epoch step of a tracker that
-  waits for COMP_ACK itself when its COMP_ACK times out is reached by no test.
-- `top_rcv_queue_held` builds the recovery queue of held lines of design review row 31 and
-  shows that the refused request completes. Nothing at the ports or registers shows the queue
-  full when the post is refused, so the test itself cannot fail on it; the cover points
-  `recovery_queue_full` and `recovery_post_refused` of `make coverage` show that it was reached.
 - A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
   error completion, which needs none) is taken without a log entry, because the snoop unit does not
   check that the index is waiting for it. `top_cack_unexpected` and `top_large_cack_unexpected`
