@@ -36,7 +36,7 @@ function bit wf_tb_env::build_cov(string test);
       expected_errors = (1 << ClsTimeout) | (1 << ClsDatDrop);
       cmd(CMD_DBG_CHECK);
     end
-      "timeout_fwd_x": begin
+    "timeout_fwd_x": begin
       // d owns the line in M and never answers FWD_X. The GETX gets memory data marked
       // poisoned with grant M, and a later read of the line is poisoned as well.
       apb_w(RegSnpTimeout, 32'd200);
@@ -62,7 +62,8 @@ function bit wf_tb_env::build_cov(string test);
       // PUTX then wait in the WB class and the fabric is left without a WB credit.
       int reads;
       reads = NumGenTrk + 4;
-      for (int k = 0; k < reads; k++) cmd(CMD_REQ, 1 + k % 4, int'(REQ_GETX), ln(3100 + k, 400 + k), 1);
+      for (int k = 0; k < reads; k++)
+      cmd(CMD_REQ, 1 + k % 4, int'(REQ_GETX), ln(3100 + k, 400 + k), 1);
       for (int a = 0; a < ReqWbCredits; a++)
       cmd(CMD_REQ, 5 + a, int'(REQ_GETX), ln(3200 + a, 450 + a), 1);
       quiet_point();

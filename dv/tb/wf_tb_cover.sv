@@ -3,72 +3,72 @@ module wf_tb_cover
   import wf_cfg_pkg::*;
   import wf_pkg::*;
 (
-    input logic                                clk_i,
-    input logic                                rst_ni,
-    input logic                                init_done_i,
+    input logic                                       clk_i,
+    input logic                                       rst_ni,
+    input logic                                       init_done_i,
     // channels
-    input logic                                req_valid_i,
-    input req_flit_t                           req_i,
-    input logic          [NumReqClasses-1:0]   req_crd_rtn_i,
-    input logic                                snp_valid_i,
-    input snp_flit_t                           snp_i,
-    input logic                                snp_crd_i,
-    input logic          [   RspInLanes-1:0]   rsp_in_valid_i,
-    input rsp_in_flit_t  [   RspInLanes-1:0]   rsp_in_i,
-    input logic                                rsp_out_valid_i,
-    input rsp_out_flit_t                       rsp_out_i,
-    input logic                                dat_in_valid_i,
-    input logic                                dat_in_crd_rtn_i,
-    input logic                                dat_out_valid_i,
-    input dat_out_flit_t                       dat_out_i,
-    input logic                                dat_out_crd_i,
+    input logic                                       req_valid_i,
+    input req_flit_t                                  req_i,
+    input logic          [NumReqClasses-1:0]          req_crd_rtn_i,
+    input logic                                       snp_valid_i,
+    input snp_flit_t                                  snp_i,
+    input logic                                       snp_crd_i,
+    input logic          [   RspInLanes-1:0]          rsp_in_valid_i,
+    input rsp_in_flit_t  [   RspInLanes-1:0]          rsp_in_i,
+    input logic                                       rsp_out_valid_i,
+    input rsp_out_flit_t                              rsp_out_i,
+    input logic                                       dat_in_valid_i,
+    input logic                                       dat_in_crd_rtn_i,
+    input logic                                       dat_out_valid_i,
+    input dat_out_flit_t                              dat_out_i,
+    input logic                                       dat_out_crd_i,
     // AXI
-    input logic                                arvalid_i,
-    input logic                                arready_i,
-    input logic                                rvalid_i,
-    input logic          [              1:0]   rresp_i,
-    input logic                                ruser_i,
-    input logic                                awvalid_i,
-    input logic                                awready_i,
-    input logic                                wvalid_i,
-    input logic                                wready_i,
-    input logic                                bvalid_i,
-    input logic          [              1:0]   bresp_i,
+    input logic                                       arvalid_i,
+    input logic                                       arready_i,
+    input logic                                       rvalid_i,
+    input logic          [              1:0]          rresp_i,
+    input logic                                       ruser_i,
+    input logic                                       awvalid_i,
+    input logic                                       awready_i,
+    input logic                                       wvalid_i,
+    input logic                                       wready_i,
+    input logic                                       bvalid_i,
+    input logic          [              1:0]          bresp_i,
     // APB
-    input logic                                psel_i,
-    input logic                                penable_i,
-    input logic                                pwrite_i,
-    input logic          [     ApbAddrW-1:0]   paddr_i,
-    input logic                                pready_i,
-    input logic                                pslverr_i,
+    input logic                                       psel_i,
+    input logic                                       penable_i,
+    input logic                                       pwrite_i,
+    input logic          [     ApbAddrW-1:0]          paddr_i,
+    input logic                                       pready_i,
+    input logic                                       pslverr_i,
     // allocation, release and commit
-    input logic                                alloc_valid_i,
-    input alloc_kind_e                         alloc_kind_i,
-    input logic                                rel_valid_i,
-    input home_idx_t                           rel_idx_i,
-    input logic          [   NumHomeIdx-1:0]   rel_fast_i,
-    input logic          [              1:0]   move_valid_i,
+    input logic                                       alloc_valid_i,
+    input alloc_kind_e                                alloc_kind_i,
+    input logic                                       rel_valid_i,
+    input home_idx_t                                  rel_idx_i,
+    input logic          [   NumHomeIdx-1:0]          rel_fast_i,
+    input logic          [              1:0]          move_valid_i,
     input logic          [              1:0][CwW-1:0] move_cw_i,
-    input logic                                res_valid_i,
-    input sf_result_t                          res_i,
+    input logic                                       res_valid_i,
+    input sf_result_t                                 res_i,
     // pools
-    input trk_mask_t                           gen_free_i,
-    input logic                                hoff_free_i,
-    input logic          [    NumRcvTrk-1:0]   rcv_free_i,
-    input logic                                binv_avail_i,
-    input trk_t                                binv_trk_i,
+    input trk_mask_t                                  gen_free_i,
+    input logic                                       hoff_free_i,
+    input logic          [    NumRcvTrk-1:0]          rcv_free_i,
+    input logic                                       binv_avail_i,
+    input trk_t                                       binv_trk_i,
     // snoops, queries and timeouts
-    input trk_mask_t                           snp_timeout_i,
-    input logic                                trk_err_valid_i,
-    input err_evt_t                            trk_err_i,
-    input logic                                qry_start_valid_i,
-    input logic                                qry_done_valid_i,
-    input logic                                qry_owner_valid_i,
+    input trk_mask_t                                  snp_timeout_i,
+    input logic                                       trk_err_valid_i,
+    input err_evt_t                                   trk_err_i,
+    input logic                                       qry_start_valid_i,
+    input logic                                       qry_done_valid_i,
+    input logic                                       qry_owner_valid_i,
     // queues
-    input logic                                wait_full_i,
-    input logic                                rcv_post_valid_i,
-    input logic                                rcv_full_i,
-    input logic                                rcv_merge_i
+    input logic                                       wait_full_i,
+    input logic                                       rcv_post_valid_i,
+    input logic                                       rcv_full_i,
+    input logic                                       rcv_merge_i
 );
 
   logic active;
@@ -102,8 +102,8 @@ module wf_tb_cover
   // TRACKER POOLS
   localparam int unsigned NumCtx = NumRcvTrk;
 
-  logic [NumCw-1:0] cw_held;
-  int unsigned      queries;
+  logic        [NumCw-1:0] cw_held;
+  int unsigned             queries;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -113,7 +113,8 @@ module wf_tb_cover
       logic [NumCw-1:0] held;
       held = cw_held;
       for (int c = 0; c < NumCw; c++) begin
-        if (rel_fast_i[NumTrk+c] || (rel_valid_i && rel_idx_i == home_idx_t'(NumTrk + c))) held[c] = 1'b0;
+        if (rel_fast_i[NumTrk+c] || (rel_valid_i && rel_idx_i == home_idx_t'(NumTrk + c)))
+          held[c] = 1'b0;
       end
       for (int m = 0; m < 2; m++) begin
         if (move_valid_i[m]) held[move_cw_i[m]] = 1'b1;
@@ -163,14 +164,14 @@ module wf_tb_cover
     WAIT_COMP_ACK
   } wait_e;
 
-  snp_op_e [NumTrk-1:0]     snoop_op;
-  logic    [NumTrk-1:0]     snoop_sent;
+  snp_op_e [    NumTrk-1:0] snoop_op;
+  logic    [    NumTrk-1:0] snoop_sent;
   wait_e   [NumHomeIdx-1:0] waiting;
-  logic    [NumTrk-1:0]     timeout_fwd_s_hit;
-  logic    [NumTrk-1:0]     timeout_fwd_x_hit;
-  logic    [NumTrk-1:0]     timeout_inv_hit;
-  logic    [NumTrk-1:0]     timeout_binv_hit;
-  logic    [NumTrk-1:0]     timeout_query_hit;
+  logic    [    NumTrk-1:0] timeout_fwd_s_hit;
+  logic    [    NumTrk-1:0] timeout_fwd_x_hit;
+  logic    [    NumTrk-1:0] timeout_inv_hit;
+  logic    [    NumTrk-1:0] timeout_binv_hit;
+  logic    [    NumTrk-1:0] timeout_query_hit;
   wait_e                    trk_wait;
 
   always_ff @(posedge clk_i) begin
@@ -182,7 +183,8 @@ module wf_tb_cover
         snoop_op[trk_t'(snp_i.htag.idx)]   <= snp_i.op;
         snoop_sent[trk_t'(snp_i.htag.idx)] <= 1'b1;
       end
-      if (rsp_out_valid_i && rsp_out_i.op == RSPO_WB_GO) waiting[rsp_out_i.htag.idx] <= WAIT_WB_DATA;
+      if (rsp_out_valid_i && rsp_out_i.op == RSPO_WB_GO)
+        waiting[rsp_out_i.htag.idx] <= WAIT_WB_DATA;
       if (rsp_out_valid_i && rsp_out_i.op inside {RSPO_COMP, RSPO_COMP_UPG})
         waiting[rsp_out_i.htag.idx] <= WAIT_COMP_ACK;
       if (dat_out_valid_i && !dat_out_i.error) waiting[dat_out_i.htag.idx] <= WAIT_COMP_ACK;
@@ -366,8 +368,7 @@ module wf_tb_cover
       bins cap_addr_hi[] = {'h43, 'h47, 'h4B, 'h4F, 'h53, 'h57, 'h5B, 'h5F, 'h63};
     }
     error: coverpoint pwrite_i iff (apb_done && pslverr_i) {
-      bins read = {1'b0};
-      bins write = {1'b1};
+      bins read = {1'b0}; bins write = {1'b1};
     }
   endgroup
 
@@ -377,64 +378,64 @@ module wf_tb_cover
 endmodule
 
 bind wf_home_node wf_tb_cover u_cover (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .init_done_i     (init_done),
-    .req_valid_i     (req_valid_i),
-    .req_i           (req_i),
-    .req_crd_rtn_i   (req_crd_rtn_o),
-    .snp_valid_i     (snp_valid_o),
-    .snp_i           (snp_o),
-    .snp_crd_i       (snp_crd_i),
-    .rsp_in_valid_i  (rsp_in_valid_i),
-    .rsp_in_i        (rsp_in_i),
-    .rsp_out_valid_i (rsp_out_valid_o),
-    .rsp_out_i       (rsp_out_o),
-    .dat_in_valid_i  (dat_in_valid_i),
-    .dat_in_crd_rtn_i(dat_in_crd_rtn_o),
-    .dat_out_valid_i (dat_out_valid_o),
-    .dat_out_i       (dat_out_o),
-    .dat_out_crd_i   (dat_out_crd_i),
-    .arvalid_i       (m_axi_arvalid_o),
-    .arready_i       (m_axi_arready_i),
-    .rvalid_i        (m_axi_rvalid_i),
-    .rresp_i         (m_axi_rresp_i),
-    .ruser_i         (m_axi_ruser_i),
-    .awvalid_i       (m_axi_awvalid_o),
-    .awready_i       (m_axi_awready_i),
-    .wvalid_i        (m_axi_wvalid_o),
-    .wready_i        (m_axi_wready_i),
-    .bvalid_i        (m_axi_bvalid_i),
-    .bresp_i         (m_axi_bresp_i),
-    .psel_i          (apb_psel_i),
-    .penable_i       (apb_penable_i),
-    .pwrite_i        (apb_pwrite_i),
-    .paddr_i         (apb_paddr_i),
-    .pready_i        (apb_pready_o),
-    .pslverr_i       (apb_pslverr_o),
-    .alloc_valid_i   (alloc_valid),
-    .alloc_kind_i    (alloc_kind),
-    .rel_valid_i     (rel_valid),
-    .rel_idx_i       (rel_idx),
-    .rel_fast_i      (rel_fast),
-    .move_valid_i    (move_valid),
-    .move_cw_i       (move_cw),
-    .res_valid_i     (res_valid),
-    .res_i           (res),
-    .gen_free_i      (gen_free),
-    .hoff_free_i     (hoff_free),
-    .rcv_free_i      (rcv_free),
-    .binv_avail_i    (binv_avail),
-    .binv_trk_i      (binv_trk),
-    .snp_timeout_i   (snp_timeout),
-    .trk_err_valid_i (trk_err_valid),
-    .trk_err_i       (trk_err),
+    .clk_i            (clk_i),
+    .rst_ni           (rst_n),
+    .init_done_i      (init_done),
+    .req_valid_i      (req_valid_i),
+    .req_i            (req_i),
+    .req_crd_rtn_i    (req_crd_rtn_o),
+    .snp_valid_i      (snp_valid_o),
+    .snp_i            (snp_o),
+    .snp_crd_i        (snp_crd_i),
+    .rsp_in_valid_i   (rsp_in_valid_i),
+    .rsp_in_i         (rsp_in_i),
+    .rsp_out_valid_i  (rsp_out_valid_o),
+    .rsp_out_i        (rsp_out_o),
+    .dat_in_valid_i   (dat_in_valid_i),
+    .dat_in_crd_rtn_i (dat_in_crd_rtn_o),
+    .dat_out_valid_i  (dat_out_valid_o),
+    .dat_out_i        (dat_out_o),
+    .dat_out_crd_i    (dat_out_crd_i),
+    .arvalid_i        (m_axi_arvalid_o),
+    .arready_i        (m_axi_arready_i),
+    .rvalid_i         (m_axi_rvalid_i),
+    .rresp_i          (m_axi_rresp_i),
+    .ruser_i          (m_axi_ruser_i),
+    .awvalid_i        (m_axi_awvalid_o),
+    .awready_i        (m_axi_awready_i),
+    .wvalid_i         (m_axi_wvalid_o),
+    .wready_i         (m_axi_wready_i),
+    .bvalid_i         (m_axi_bvalid_i),
+    .bresp_i          (m_axi_bresp_i),
+    .psel_i           (apb_psel_i),
+    .penable_i        (apb_penable_i),
+    .pwrite_i         (apb_pwrite_i),
+    .paddr_i          (apb_paddr_i),
+    .pready_i         (apb_pready_o),
+    .pslverr_i        (apb_pslverr_o),
+    .alloc_valid_i    (alloc_valid),
+    .alloc_kind_i     (alloc_kind),
+    .rel_valid_i      (rel_valid),
+    .rel_idx_i        (rel_idx),
+    .rel_fast_i       (rel_fast),
+    .move_valid_i     (move_valid),
+    .move_cw_i        (move_cw),
+    .res_valid_i      (res_valid),
+    .res_i            (res),
+    .gen_free_i       (gen_free),
+    .hoff_free_i      (hoff_free),
+    .rcv_free_i       (rcv_free),
+    .binv_avail_i     (binv_avail),
+    .binv_trk_i       (binv_trk),
+    .snp_timeout_i    (snp_timeout),
+    .trk_err_valid_i  (trk_err_valid),
+    .trk_err_i        (trk_err),
     .qry_start_valid_i(qry_start_valid),
-    .qry_done_valid_i(qry_done_valid),
+    .qry_done_valid_i (qry_done_valid),
     .qry_owner_valid_i(qry_owner_valid),
     // The queue states live inside the ingress and RAS units.
-    .wait_full_i     (u_req_ingress.u_wait_queue.full_o),
-    .rcv_post_valid_i(rcv_post_valid),
-    .rcv_full_i      (u_ras.u_rcv_queue.full),
-    .rcv_merge_i     (u_ras.u_rcv_queue.merge)
+    .wait_full_i      (u_req_ingress.u_wait_queue.full_o),
+    .rcv_post_valid_i (rcv_post_valid),
+    .rcv_full_i       (u_ras.u_rcv_queue.full),
+    .rcv_merge_i      (u_ras.u_rcv_queue.merge)
 );

@@ -115,10 +115,7 @@ module wf_tb_cover_filter
     }
     // Requests replayed with a rebuilt entry follow the same table.
     rebuilt: coverpoint res_i.op iff (committed && res_i.kind == OP_REBUILD) {
-      bins gets = {REQ_GETS};
-      bins getx = {REQ_GETX};
-      bins upg = {REQ_UPG};
-      bins putx = {REQ_PUTX};
+      bins gets = {REQ_GETS}; bins getx = {REQ_GETX}; bins upg = {REQ_UPG}; bins putx = {REQ_PUTX};
     }
   endgroup
 
