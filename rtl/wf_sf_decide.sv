@@ -413,8 +413,11 @@ module wf_sf_decide
   // before it grants E or M to the requester.
 `ifndef SYNTHESIS
   agent_mask_t entry_holders;
+  // Read only by the proof
+  /* verilator lint_off UNUSEDSIGNAL */
   logic        entry_owner_listed;
   logic        entry_owned;
+  /* verilator lint_on UNUSEDSIGNAL */
   sharer_t     entry_add_unused;
   sharer_t     entry_remove_unused;
   agent_mask_t entry_broadcast_unused;
@@ -470,7 +473,12 @@ module wf_sf_decide
       entry_write_o && entry_tag_o.valid && (entry_state_o.state == SF_EM) && (entry_state_o.owner == op_i.agent) && (entry_holders == '0))
   `WF_ASSERT_COMB_IMPLIES(ExclusiveGrantSnoopsHolders, grant_exclusive,
                           (cur_others & ~snooped) == '0)
+`ifdef FORMAL
+  // The decision also runs on the stale row of an idle stage, which need not be well formed and
+  // may list its owner as a sharer, so only the proof, whose rows are ones the filter can hold,
+  // checks this.
   `WF_ASSERT_COMB_IMPLIES(OwnerNotListed, entry_write_o && entry_owned, !entry_owner_listed)
+`endif
   `WF_ASSERT_COMB_IMPLIES(ForwardNotToRequester, res_o.fwd_valid, res_o.fwd_agent != op_i.agent)
 
   // Stale writeback
