@@ -381,7 +381,7 @@ Findings
        ``a_expire_advances``). This removes one epoch step from the aliasing window, not the
        window: a beat held in the fabric until the tracker has been allocated three more times
        and waits again for the same agent's data is still taken. Closing it needs a wider epoch
-       in the flits, a protocol change that is left to the integrator. The DAT-in check still
+       in the flits, a protocol change that is not made in this release. The DAT-in check still
        races the expiry service by one cycle. A beat taken as its wait is served then meets the
        poisoned write (assertion ``PoisonAndData_A``), or is written while A is declared failed.
        This is not fixed yet.
