@@ -50,7 +50,8 @@ simulation and lint; synthesis takes the macros from their libraries.
   in, and the rebuilt holder sets wait in a register file.
 - Snoop timeouts with a failed-agent mask that only a reset clears; failed owners count as timed
   out, their lines are written poisoned where the data may be lost, and reads from failed agents
-  get an error completion. COMP_ACK and DAT in are checked against their expected agent.
+  get an error completion. COMP_ACK and DAT in are checked against their expected agent and
+  epoch, and a COMP_ACK is taken only while its home index waits for one.
 - Poison on AXI and on DAT, read-after-writeback and write-after-write ordering, poisoned rewrite
   after a write error.
 - APB registers with first-error capture, counters (recoveries and lost events included),
@@ -109,9 +110,14 @@ make lint test elab
   merged data for lcov.
 - `make model`: the rumur protocol models (outside CI; Debian package `rumur`, about 25 minutes on
   8 cores).
+- `make pnr`: synthesis, layout of each build under the OpenROAD flow for ASAP7 with
+  `syn/config.mk` and `syn/wf_home_node.sdc`, the report check of `scripts/pnr_report.py`,
+  equivalence of the routed netlist with the RTL, the reset check from unknown state of
+  `dv/gate/`, and for the small build one top-level test on the synthesized netlist (outside CI,
+  `PNR_BUILDS` picks the builds). `tools/README.rst` names the tool of each step.
 
-CI runs `make lint test elab`, then `make coverage`, which runs the same tests in Verilator, and
-then `make mutants`.
+CI runs `make lint test elab`, then `make coverage`, which runs the same tests in Verilator, then
+`make formal` and `make mutants`.
 
 ## Measured results
 
@@ -122,14 +128,18 @@ then `make mutants`.
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
 | The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -207.1 ps | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +17 ps | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | 118,494, 19,218, 27, 52,445 um2 | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -412.0 ps | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +37 ps | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | 286,798, 38,486, 67, 175,689 um2 | `make synth` |
-| Tests | all pass | 139 passed, no known issues, in both simulators, in a clean-clone run of `.ci/run` | `make test`, `make test SIM=verilator` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived, in about 6 minutes with three jobs on the shared 8-core machine | `make mutants` |
+| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | SYNTH_SMALL_WNS | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | SYNTH_SMALL_EST | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | SYNTH_SMALL_CELLS | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | SYNTH_LARGE_WNS | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | SYNTH_LARGE_EST | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | SYNTH_LARGE_CELLS | `make synth` |
+| Tests | all pass | 150 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run`; the same list in Verilator under `make coverage` COVERAGE_TESTS | `make test`, `make coverage` |
+| Line coverage of `rtl/` | at least 90% | COVERAGE_LINES | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | COVERAGE_BRANCHES | `make coverage` |
+| Cover points of the test plan | none at zero | COVERAGE_POINTS | `make coverage` |
+| Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles; see `doc/formal.rst` | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANTS_RESULT | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
@@ -142,10 +152,33 @@ injection is drawn at random in proportion to the filter's bits per set, check b
 run prints these shares, the injections of each word and the recoveries of the window. All three
 use the fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of
 the netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
-before any buffering. No layout has been run.
+before any buffering.
+
+PNR_PARAGRAPH
 
 ## Known issues
 
+Main is not release 1.0. The layout and timing sign-off below is not met, and row 42 of the
+design review leaves a data corruption with a failed agent open.
+
+- Data corruption with a failed agent (design review row 42). A writeback beat held in the fabric
+  past its timeout, until its tracker has been allocated three more times and waits again for the
+  same agent's data, is written as another line's data. Every expired wait now moves the epoch on,
+  which narrows the window, but only a wider epoch in the flits closes it. The DAT-in check also
+  races the expiry service by one cycle, so a beat taken as its wait expires meets the poisoned
+  write (assertion `PoisonAndData_A`) or is written while its agent is declared failed. No test
+  reaches either case.
+- Review findings without a test of their own case: a DAT held past the snoop timeout by DAT-out
+  credits (row 39), an epoch wrap to the same agent (row 41) and a slice reset with flits held in
+  the fabric (row 43).
+- Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
+  buffering (`make synth`), after two rounds of RTL fixes this release: small TIMING_SMALL, large
+  TIMING_LARGE. The synthesis estimate of the layout meets in both builds. The worst paths left
+  run from a tracker entry's read request into the read arbiter's round-robin mask (small), and
+  in the large build from the writeback buffer's data-in entry to its dependency register, from
+  the snoop issue arbiter's last grant to the SNP flit, and through the tracker table's read
+  arbiter.
+- PNR_KNOWN
 - A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
   until that lost line is requested again with holders (a parity-word error for good, because its
   count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate run
@@ -157,22 +190,17 @@ before any buffering. No layout has been run.
 - In the large build an entry rebuilt by QUERY keeps two sharers exact and goes coarse with three
   or more, where a normal entry keeps four pointers. This is safe (a superset) and stated in the
   interface specification.
-- The snoop unit and the tracker table are each past the guide of about 600 lines of logic for one
-  file and are not split yet.
-- Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
-  buffering. The synthesis estimate of the layout meets the clock in both builds, and the filter
-  pipeline meets it on the netlist too. The worst netlist paths now start in the tracker table
-  and end in the wait queue's holder masks. In the small build the pipeline result sets the
-  tracker table's back-invalidation pick and its free-tracker mask in the same cycle, and that
-  mask decides the wait-queue removal. In the large build the tracker table's release index
-  reads the released line out of the CAM, and that line is compared with every waiter. Paths
-  from the tracker table into the snoop unit's timeout counters and into its own replay
-  registers miss by up to 303 ps in the large build.
-- A COMP_ACK outside the protocol whose epoch and agent both match (a duplicate, or one after an
-  error completion, which needs none) is taken without a log entry, because the snoop unit does not
-  check that the index is waiting for it. `top_cack_unexpected` and `top_large_cack_unexpected`
-  fail on it, and the completion-wait table's assertion `a_ack_expected` fires on the duplicate.
 - An error event lost in the cycle just before software clears `EVT_LOST` is not counted there,
   though its class's overflow flag is set. `RCV_COUNT` likewise misses a recovery start in the
   cycle before its clear (`doc/formal.rst`, findings).
-- Layout, equivalence of the routed netlist and gate-level simulation (`make pnr`) are not built.
+- The slice drops SNP and DAT-out credits that the fabric returns in the two cycles after
+  `rst_ni` rises, while the reset synchronizer still holds the slice in reset. The interface
+  specification lets the fabric return them at any time after reset, and no test does this.
+- Formal limits: the ingress proof (`hazard`) is bounded at 6 cycles after reset, and the
+  tracker progress proof starts at the first wait on an agent, so allocation up to that wait is
+  covered by simulation only (`doc/formal.rst`).
+- The combinational units check their rules with immediate assertions, which skip unknown values.
+  The rule that a written entry never lists its owner as a sharer is checked by the proof only,
+  because the commit decision also runs on the stale row of an idle stage.
+- A test list given to `make test` names its testbench by its own folder, so a list kept outside
+  `dv/` does not build.
