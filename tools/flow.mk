@@ -47,4 +47,69 @@ endef
 endif
 
 # TOOL CHECK
-FLOW_TOOLS := gatesyn poppy
+FLOW_TOOLS := gatesyn poppy laypnr eqcheck
+
+# LAYOUT
+# The stock flow copies the synthesis netlist and SDC in its synth step, and the second
+# call marks both copies old (-o) so that no later step runs synthesis again.
+LAYOUT_EXE := $(shell command -v laypnr)
+PNR_CORES ?= 4
+layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) PNR_BUILD=$(1) WORK_HOME=$(CURDIR)/$(2)
+layout_results = $(CURDIR)/$(2)/results/asap7/$(TOP)_$(1)/base
+
+# $(1) build, $(2) output folder
+define layout_run
+rm -rf $(2) && mkdir -p $(2) && \
+$(call layout_flow,$(1),$(2)) synth > $(2)/layout.log 2>&1 && \
+$(call layout_flow,$(1),$(2)) -o $(call layout_results,$(1),$(2))/1_2_yosys.v \
+  -o $(call layout_results,$(1),$(2))/1_2_yosys.sdc finish >> $(2)/layout.log 2>&1; \
+status=$$?; grep -E '^\[?(ERROR|Error)' $(2)/layout.log | head -20; test $$status -eq 0
+endef
+
+# EQUIVALENCE
+# The reference keeps the macros as black boxes. The job names their Liberty files, so that
+# the stages of synthesis, which instantiate them, guide the search. The reference holds x
+# only where a one-row RAM wrapper indexes past its single row (findings.txt of gatesyn ref),
+# so an x of the reference may take any value (golden_x: dont_care). Exit 0 alone is a pass.
+EQ_BUDGET_S ?= 5400
+EQ_THREADS ?= 2
+comma := ,
+empty :=
+space := $(empty) $(empty)
+eq_libs = $(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)'))
+
+# $(1) build, $(2) netlist, $(3) work folder, $(4) stages folder of synthesis
+define equivalence_run
+rm -rf $(3) && mkdir -p $(3)/in && \
+gatesyn ref --top $(TOP) $(foreach file,$(MACRO_FILES),--blackbox $(basename $(notdir $(file)))) \
+  $(RTL_INCLUDES) -o $(3)/in/ref.v --findings $(3)/findings.txt \
+  -f $(call rtl_list,$(1)) -f $(MACRO_LIST) > $(3)/ref.log 2>&1 && \
+cp $(2) $(3)/in/net.v && \
+printf '%s\n' \
+  'input_paths:' \
+  "  - ['in/ref.v']" \
+  "  - ['in/net.v']" \
+  "verilog_design1_top: '$(TOP)'" \
+  "verilog_design2_top: '$(TOP)'" \
+  "liberty_files: [$(eq_libs)]" \
+  'mode: replace' \
+  'golden_x: dont_care' \
+  'coarse_cells: true' \
+  "clock: ['clk_i']" \
+  "hints: ['$(CURDIR)/$(4)']" \
+  'budget_wall_s: $(EQ_BUDGET_S)' \
+  'threads: $(EQ_THREADS)' \
+  'report_json: report.json' \
+  'log_file: eqcheck.log' > $(3)/job.yaml && \
+(cd $(3) && eqcheck --config job.yaml > eqcheck.out 2>&1); \
+status=$$?; grep -E 'Verdict' $(3)/eqcheck.out | tail -1; test $$status -eq 0
+endef
+
+# NETLIST SIMULATION
+# Cell models run without their specify blocks, so the netlist runs in zero delay from x.
+# $(1) build, $(2) netlist, $(3) bench list, $(4) top, $(5) seed, $(6) plusargs, $(7) cache folder
+define netlist_sim_run
+poppy sim -nospecify $(ASAP7_CELL_MODELS) -f $(MACRO_LIST) rtl/wf_cfg_$(1)_pkg.sv rtl/wf_pkg.sv \
+  $(2) -f $(3) --top $(4) --seed $(5) --cache $(7) +seed=$(5) $(6)
+endef

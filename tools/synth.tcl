@@ -34,7 +34,7 @@ set_design_rules -same_polarity
 set_thread_count 8
 link_design $top
 read_sdc $sdc
-synthesize
+synthesize -stages $out_dir/stages
 
 # REPORTS
 write_netlist $out_dir/$top.v
