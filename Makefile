@@ -24,6 +24,7 @@ SLOW_LIBS := $(foreach group,AO INVBUF OA SEQ SIMPLE,\
 MACRO_LIBS := $(foreach file,$(MACRO_FILES),$(ASAP7_LIB_DIR)/$(basename $(notdir $(file))).lib)
 DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SDC := syn/wf_home_node.sdc
+ASAP7_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v)
 
 # TESTBENCHES
 # The top-level bench is dv (tb.f, top wf_tb) and a unit bench is dv/unit/NAME
@@ -150,6 +151,63 @@ $(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
 	fi; \
 	[ $$result = PASS ] || note="$$note, exit $$status, see $$log"; \
 	echo "$$result $* ($$note)" > $@
+
+# LAYOUT AND SIGN-OFF
+# make pnr runs outside CI, one build at a time. After synthesis every step of a build runs
+# even when an earlier one fails, so that one run shows all of them, and the target fails
+# at the end.
+PNR_BUILDS ?= small large
+PNR_TRAFFIC_BUILDS := small
+PNR_TRAFFIC_TEST ?= top_random_bp_1
+PNR_DIR := $(BUILD_DIR)/pnr
+GATE_DIR := $(BUILD_DIR)/gate
+EQ_DIR := $(BUILD_DIR)/eq
+traffic_field = $(shell awk '$$1 == "$(PNR_TRAFFIC_TEST)" {print $$$(1)}' dv/tests.txt)
+pnr_steps = layout report equivalence reset-x $(if $(filter $(1),$(PNR_TRAFFIC_BUILDS)),traffic)
+
+PNR_TARGETS := $(PNR_BUILDS:%=pnr-%)
+.PHONY: pnr $(PNR_TARGETS)
+.NOTPARALLEL: pnr
+pnr: $(PNR_TARGETS)
+
+$(PNR_TARGETS): pnr-%:
+	@$(MAKE) --no-print-directory synth-$*
+	@failed=; \
+	for step in $(call pnr_steps,$*); do \
+	  echo "== $* build: $$step"; \
+	  $(MAKE) --no-print-directory pnr-$$step-$* || failed="$$failed $$step"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "$* build failed:$$failed" >&2; exit 1; fi; \
+	echo "$* build passed: $(call pnr_steps,$*)"
+
+pnr-layout-%:
+	@$(call layout_run,$*,$(PNR_DIR)/$*) || \
+	  { echo "layout of the $* build failed, see $(PNR_DIR)/$*/layout.log" >&2; exit 1; }
+
+pnr-report-%:
+	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
+
+pnr-equivalence-%:
+	@$(call equivalence_run,$*,$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v,$(EQ_DIR)/$*,$(BUILD_DIR)/synth/$*/stages) || \
+	  { echo "equivalence of the routed $* netlist is not proven, see $(EQ_DIR)/$*/eqcheck.out" >&2; exit 1; }
+
+# The bench starts the synthesized netlist from x, holds the inputs idle and checks the control outputs.
+pnr-reset-x-%:
+	@mkdir -p $(GATE_DIR)/$*
+	@log=$(GATE_DIR)/$*/reset_x.log; \
+	$(call netlist_sim_run,$*,$(BUILD_DIR)/synth/$*/$(TOP).v,dv/gate/reset_x.f,wf_reset_x_tb,1,,$(GATE_DIR)/$*/cache) \
+	  > $$log 2>&1; status=$$?; tail -1 $$log; \
+	[ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log || \
+	  { echo "reset from x of the $* netlist failed, see $$log" >&2; exit 1; }
+
+pnr-traffic-%:
+	@mkdir -p $(GATE_DIR)/$*
+	@log=$(GATE_DIR)/$*/traffic.log; \
+	$(call netlist_sim_run,$*,$(BUILD_DIR)/synth/$*/$(TOP).v,dv/gate/traffic.f,wf_tb,$(call traffic_field,3),\
+	  $(wordlist 4,99,$(shell awk '$$1 == "$(PNR_TRAFFIC_TEST)"' dv/tests.txt)),$(GATE_DIR)/$*/cache) \
+	  > $$log 2>&1; status=$$?; tail -1 $$log; \
+	[ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log || \
+	  { echo "$(PNR_TRAFFIC_TEST) on the $* netlist failed, see $$log" >&2; exit 1; }
 
 # TARGETS OF THE REQUIREMENTS
 # Latency, large-build throughput and throughput with injected errors, each failing below its target.

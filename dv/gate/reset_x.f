@@ -1,0 +1,1 @@
+dv/gate/wf_reset_x_tb.sv

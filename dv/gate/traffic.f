@@ -1,0 +1,4 @@
++incdir+dv/tb
+dv/tb/wf_tb_pkg.sv
+dv/tb/wf_tb.sv
+dv/model/wf_ref_model.c
