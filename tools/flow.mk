@@ -51,11 +51,14 @@ FLOW_TOOLS := gatesyn poppy laypnr eqcheck
 
 # LAYOUT
 # The stock flow copies the synthesis netlist and SDC in its synth step, and the second
-# call marks both copies old (-o) so that no later step runs synthesis again.
+# call marks both copies old (-o) so that no later step runs synthesis again. The stock
+# scripts do not read PNR_ALIGN_VIRTUAL_CLOCKS, so a floorplan hook has the virtual clock of
+# the port delays follow the insertion delay of the tree from there on.
 LAYOUT_EXE := $(shell command -v laypnr)
 PNR_CORES ?= 4
 layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) PNR_BUILD=$(1) WORK_HOME=$(CURDIR)/$(2)
+  OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
+  PNR_BUILD=$(1) WORK_HOME=$(CURDIR)/$(2)
 layout_results = $(CURDIR)/$(2)/results/asap7/$(TOP)_$(1)/base
 
 # $(1) build, $(2) output folder
@@ -70,8 +73,9 @@ endef
 # EQUIVALENCE
 # The reference keeps the macros as black boxes. The job names their Liberty files, so that
 # the stages of synthesis, which instantiate them, guide the search. The reference holds x
-# only where a one-row RAM wrapper indexes past its single row (findings.txt of gatesyn ref),
-# so an x of the reference may take any value (golden_x: dont_care). Exit 0 alone is a pass.
+# for selections that no case arm covers and for reads past the row of a one-row RAM wrapper
+# (findings.txt of gatesyn ref), so an x of the reference may take any value (golden_x:
+# dont_care). Exit 0 alone is a pass.
 EQ_BUDGET_S ?= 5400
 EQ_THREADS ?= 2
 comma := ,
