@@ -96,10 +96,12 @@ def count_drc(path):
 
 # PORT DELAYS
 SDC_DELAY = re.compile(
-    r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{clk\}\] -(min|max) -add_delay "
+    r"set_(input|output)_delay -?[\d.]+ -clock \[get_clocks \{clk_ports\}\] -(min|max) -add_delay "
     r"\[get_ports \{([^}]+)\}\]$"
 )
 SDC_CLOCK = re.compile(r"create_clock -name clk -period ([\d.]+) \[get_ports \{(\S+)\}\]$")
+SDC_VIRTUAL_CLOCK = re.compile(r"create_clock -name clk_ports -period ([\d.]+)$")
+SDC_LATENCY = re.compile(r"set_clock_latency -source( -(min|max))? -?[\d.]+ \[get_clocks \{clk_ports\}\]$")
 SDC_FALSE_PATH = re.compile(r"set_false_path -from \[get_ports \{rst_ni\}\]$")
 SDC_OTHER = re.compile(r"(#.*|current_design \S+|set_propagated_clock \[get_clocks \{clk\}\]|\s*)$")
 
@@ -114,11 +116,13 @@ def check_port_delays(path, ports, period):
             for port in match.group(3).split():
                 delays.setdefault(port, set()).add((match.group(1), match.group(2)))
             continue
-        match = SDC_CLOCK.match(line)
+        match = SDC_CLOCK.match(line) or SDC_VIRTUAL_CLOCK.match(line)
         if match:
             if abs(float(match.group(1)) - period) > 1e-6:
                 raise ReportError(f"{path}: clock period {match.group(1)}, expected {period}")
-            clock_ports.add(match.group(2))
+            clock_ports.update(match.groups()[1:])
+            continue
+        if SDC_LATENCY.match(line):
             continue
         if SDC_FALSE_PATH.match(line):
             false_paths += 1
