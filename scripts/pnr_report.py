@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import json
 import pathlib
 import re
 import sys
@@ -13,10 +14,14 @@ class ReportError(Exception):
     pass
 
 
-def read(path):
+def read_text(path):
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    return path.read_text().splitlines()
+    return path.read_text()
+
+
+def read(path):
+    return read_text(path).splitlines()
 
 
 def only_folder(pattern_root, pattern):
@@ -84,14 +89,17 @@ DRC_LINES = (
 )
 
 
-def count_drc(path):
+def count_drc(path, metrics_path):
+    metrics = json.loads(read_text(metrics_path))
+    if "detailedroute__route__drc_errors" not in metrics:
+        raise ReportError(f"{metrics_path}: no detailedroute__route__drc_errors")
     count = 0
     for line in read(path):
         if not any(pattern.match(line) for pattern in DRC_LINES):
             raise ReportError(f"{path}: unparsed line: {line}")
         if line.startswith("violation type: "):
             count += 1
-    return count
+    return max(count, int(metrics["detailedroute__route__drc_errors"]))
 
 
 # PORT DELAYS
@@ -100,17 +108,29 @@ SDC_DELAY = re.compile(
     r"\[get_ports \{([^}]+)\}\]$"
 )
 SDC_CLOCK = re.compile(r"create_clock -name clk -period ([\d.]+) \[get_ports \{(\S+)\}\]$")
-SDC_VIRTUAL_CLOCK = re.compile(r"create_clock -name clk_ports -period ([\d.]+)$")
-SDC_LATENCY = re.compile(r"set_clock_latency -source( -(min|max))? -?[\d.]+ \[get_clocks \{clk_ports\}\]$")
+SDC_VIRTUAL_CLOCK = re.compile(r"create_clock -name clk_ports -period ([\d.]+)\s*$")
+SDC_LATENCY = re.compile(r"set_clock_latency -source( -(early|late|min|max))? -?[\d.]+ \[get_clocks \{clk_ports\}\]$")
 SDC_FALSE_PATH = re.compile(r"set_false_path -from \[get_ports \{rst_ni\}\]$")
 SDC_OTHER = re.compile(r"(#.*|current_design \S+|set_propagated_clock \[get_clocks \{clk\}\]|\s*)$")
+
+
+def sdc_commands(path):
+    commands = []
+    pending = ""
+    for line in read(path):
+        if line.endswith("\\"):
+            pending += line[:-1].strip() + " "
+            continue
+        commands.append(pending + line.strip() if pending else line)
+        pending = ""
+    return commands
 
 
 def check_port_delays(path, ports, period):
     delays = {}
     clock_ports = set()
     false_paths = 0
-    for line in read(path):
+    for line in sdc_commands(path):
         match = SDC_DELAY.match(line)
         if match:
             for port in match.group(3).split():
@@ -199,7 +219,7 @@ def main():
         logs = args.work / "logs" / reports.relative_to(args.work / "reports")
 
         figures, slacks, ports = parse_signoff(reports / "signoff.rpt")
-        drc = count_drc(reports / "5_route_drc.rpt")
+        drc = count_drc(reports / "5_route_drc.rpt", logs / "5_2_route.json")
         missing_delays = check_port_delays(results / "6_final.sdc", ports, args.period)
         seconds, peak_kb = run_time(logs)
         paths = {
@@ -245,7 +265,7 @@ def main():
         if slack < 0:
             failures.append(f"{corner} {side} slack {slack:.1f} ps")
             print(f"  worst {corner} {side} paths:")
-            for entry in paths[(corner, side)][:WORST_PATHS]:
+            for entry in sorted(paths[(corner, side)], key=lambda entry: entry["slack"])[:WORST_PATHS]:
                 print(f"    {entry['slack']:9.1f} ps  {entry['start']} -> {entry['end']}")
 
     for failure in failures:
