@@ -191,14 +191,20 @@ pnr-equivalence-%:
 	@$(call equivalence_run,$*,$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v,$(EQ_DIR)/$*,$(BUILD_DIR)/synth/$*/stages) || \
 	  { echo "equivalence of the routed $* netlist is not proven, see $(EQ_DIR)/$*/eqcheck.out" >&2; exit 1; }
 
-# The bench starts the synthesized netlist from x, holds the inputs idle and checks the control outputs.
+# The bench starts a netlist from x, holds the inputs idle and checks the control outputs. It
+# runs on the synthesized netlist and on the routed one.
 pnr-reset-x-%:
 	@mkdir -p $(GATE_DIR)/$*
-	@log=$(GATE_DIR)/$*/reset_x.log; \
-	$(call netlist_sim_run,$*,$(BUILD_DIR)/synth/$*/$(TOP).v,dv/gate/reset_x.f,wf_reset_x_tb,1,,$(GATE_DIR)/$*/cache) \
-	  > $$log 2>&1; status=$$?; tail -1 $$log; \
-	[ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log || \
-	  { echo "reset from x of the $* netlist failed, see $$log" >&2; exit 1; }
+	@failed=; \
+	for stage in synthesized routed; do \
+	  if [ $$stage = synthesized ]; then netlist=$(BUILD_DIR)/synth/$*/$(TOP).v; \
+	  else netlist=$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v; fi; \
+	  log=$(GATE_DIR)/$*/reset_x_$$stage.log; \
+	  $(call netlist_sim_run,$*,$$netlist,dv/gate/reset_x.f,wf_reset_x_tb,1,,$(GATE_DIR)/$*/cache_$$stage) \
+	    > $$log 2>&1; status=$$?; echo "$$stage: $$(tail -1 $$log)"; \
+	  [ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log || failed="$$failed $$stage"; \
+	done; \
+	[ -z "$$failed" ] || { echo "reset from x failed on the$$failed $* netlist, see $(GATE_DIR)/$*" >&2; exit 1; }
 
 pnr-traffic-%:
 	@mkdir -p $(GATE_DIR)/$*
