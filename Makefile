@@ -154,8 +154,8 @@ $(SIM_DIR)/results/%.result: $$(call test_model,$$*)/build.done FORCE
 
 # LAYOUT AND SIGN-OFF
 # make pnr runs outside CI, one build at a time. After synthesis every step of a build runs
-# even when an earlier one fails, so that one run shows all of them, and the target fails
-# at the end.
+# even when an earlier one fails, and so does every build, so that one run shows all of
+# them, and the target fails at the end.
 PNR_BUILDS ?= small large
 PNR_TRAFFIC_BUILDS := small
 PNR_TRAFFIC_TEST ?= top_random_bp_1
@@ -167,8 +167,12 @@ pnr_steps = layout report equivalence reset-x $(if $(filter $(1),$(PNR_TRAFFIC_B
 
 PNR_TARGETS := $(PNR_BUILDS:%=pnr-%)
 .PHONY: pnr $(PNR_TARGETS)
-.NOTPARALLEL: pnr
-pnr: $(PNR_TARGETS)
+pnr:
+	@failed=; \
+	for build in $(PNR_BUILDS); do \
+	  $(MAKE) --no-print-directory pnr-$$build || failed="$$failed $$build"; \
+	done; \
+	[ -z "$$failed" ] || { echo "make pnr failed for:$$failed" >&2; exit 1; }
 
 $(PNR_TARGETS): pnr-%:
 	@$(MAKE) --no-print-directory synth-$*
