@@ -21,11 +21,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-# The large build gets a larger core. At 55 % its read-buffer macros crowd a corner,
-# and the router leaves shorts and spacing faults at their pins.
-CORE_UTILIZATION_small = 55
-CORE_UTILIZATION_large = 45
-export CORE_UTILIZATION = $(CORE_UTILIZATION_$(PNR_BUILD))
+export CORE_UTILIZATION = 55
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
