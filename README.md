@@ -128,18 +128,18 @@ CI runs `make lint test elab`, then `make coverage`, which runs the same tests i
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
 | The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | SYNTH_SMALL_WNS | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | SYNTH_SMALL_EST | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | SYNTH_SMALL_CELLS | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | SYNTH_LARGE_WNS | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | SYNTH_LARGE_EST | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | SYNTH_LARGE_CELLS | `make synth` |
-| Tests | all pass | 150 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run`; the same list in Verilator under `make coverage` COVERAGE_TESTS | `make test`, `make coverage` |
-| Line coverage of `rtl/` | at least 90% | COVERAGE_LINES | `make coverage` |
-| Branch coverage of `rtl/` | at least 90% | COVERAGE_BRANCHES | `make coverage` |
-| Cover points of the test plan | none at zero | COVERAGE_POINTS | `make coverage` |
+| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -240.2 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +24 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 123,007, 19,307, 27, 52,876 um2 | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -196.6 ps | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +9 ps | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | 308,709, 38,569, 67, 177,785 um2 | `make synth` |
+| Tests | all pass | 150 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run`; the same list in Verilator under `make coverage` (150 passed) | `make test`, `make coverage` |
+| Line coverage of `rtl/` | at least 90% | 99.3% (2,950 of 2,970) | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | 98.3% (1,115 of 1,134) | `make coverage` |
+| Cover points of the test plan | none at zero | 263 of 263 reached | `make coverage` |
 | Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles; see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | MUTANTS_RESULT | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
@@ -154,7 +154,30 @@ use the fabric latencies of the architecture note and 16 SNP and 16 DAT-out cred
 the netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
 before any buffering.
 
-PNR_PARAGRAPH
+`make pnr` ran on both builds at an earlier commit of this release, before the last timing fixes in
+the tracker table, CAM and snoop unit and before RREADY and BREADY were held low during the
+initialization sweep, so its figures are those of that RTL. The small build was laid out whole
+and passed every step. The large build did not route in two whole-block attempts, and it was not
+laid out at reduced sizes or unit by unit.
+
+| Layout figure, `make pnr` | Small build | Large build |
+| --- | --- | --- |
+| Cells after layout, RAM macros | 148,890, 27 | 289,042 after synthesis, 67 |
+| Standard-cell area, core, utilization | 55,773 um2, 96,662 um2, 57.7% | 185,955 um2, 58% |
+| Routed nets, router DRC violations | 152,372 of 152,372, 0 | unrouted nets left, 268 violations (561 at 45% utilization) |
+| WC setup and hold slack at 2.352 ns | +409.1 ps, +32.7 ps | +194.6 ps, +14.2 ps after clock tree |
+| BC setup and hold slack | +1036.5 ps, +12.6 ps | not reached |
+| Ports without a minimum and a maximum delay | 0 | not reached |
+| Routed netlist equal to the RTL | proved | not run, no routed netlist |
+| Synthesized netlist equal to the RTL | proved | proved |
+| Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized netlist |
+| `top_random_bp_1` on the synthesized netlist | passed | not required |
+| Layout run time, peak memory | 31 min, 2.8 GiB | 46 min, 6.2 GB |
+
+The equivalence runs treat unknown values of the reference as free and do not check glitches on
+clocks and asynchronous clears, because the reference keeps the reset synchronizer as one register
+(`tools/README.rst`). The port delays refer to a virtual clock that layout gives the insertion
+delay of the clock tree.
 
 ## Known issues
 
@@ -172,13 +195,19 @@ design review leaves a data corruption with a failed agent open.
   credits (row 39), an epoch wrap to the same agent (row 41) and a slice reset with flits held in
   the fabric (row 43).
 - Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
-  buffering (`make synth`), after two rounds of RTL fixes this release: small TIMING_SMALL, large
-  TIMING_LARGE. The synthesis estimate of the layout meets in both builds. The worst paths left
+  buffering (`make synth`), after two rounds of RTL fixes this release: small -240.2 ps, large
+  -196.6 ps. The synthesis estimate of the layout meets in both builds. The worst paths left
   run from a tracker entry's read request into the read arbiter's round-robin mask (small), and
   in the large build from the writeback buffer's data-in entry to its dependency register, from
   the snoop issue arbiter's last grant to the SNP flit, and through the tracker table's read
   arbiter.
-- PNR_KNOWN
+- Layout of the large build: two whole-block attempts did not route (best: 268 router DRC
+  violations with unrouted nets, at 55% utilization). The faults sit at the pin edge of a 128x64
+  read-buffer register file that the macro placer put against the die edge. The layout at reduced
+  sizes or unit by unit was not run, so neither the routed equivalence nor the WC and BC sign-off
+  of the large build exist (`make pnr`).
+- The layout figures were measured at an earlier commit of this release, and the small build was
+  not laid out again after the last RTL changes.
 - A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
   until that lost line is requested again with holders (a parity-word error for good, because its
   count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate run
