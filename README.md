@@ -131,12 +131,12 @@ CI runs `make lint test elab`, then `make coverage`, which runs the same tests i
 | Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -240.2 ps | `make synth` |
 | Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +24 ps | `make synth` |
 | Small build: cells, flip-flops, RAM macros, area | | 123,007, 19,307, 27, 52,876 um2 | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -196.6 ps | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +9 ps | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | 308,709, 38,569, 67, 177,785 um2 | `make synth` |
+| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -256.5 ps | `make synth` |
+| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +12 ps | `make synth` |
+| Large build: cells, flip-flops, RAM macros, area | | 306,767, 38,684, 67, 177,831 um2 | `make synth` |
 | Tests | all pass | 150 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run`; the same list in Verilator under `make coverage` (150 passed) | `make test`, `make coverage` |
-| Line coverage of `rtl/` | at least 90% | 99.3% (2,950 of 2,970) | `make coverage` |
-| Branch coverage of `rtl/` | at least 90% | 98.3% (1,115 of 1,134) | `make coverage` |
+| Line coverage of `rtl/` | at least 90% | 99.2% (3,074 of 3,100), in a clean-clone run of `.ci/run` | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | 97.9% (1,145 of 1,169) | `make coverage` |
 | Cover points of the test plan | none at zero | 263 of 263 reached | `make coverage` |
 | Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles; see `doc/formal.rst` | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
@@ -196,11 +196,13 @@ design review leaves a data corruption with a failed agent open.
   the fabric (row 43).
 - Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
   buffering (`make synth`), after two rounds of RTL fixes this release: small -240.2 ps, large
-  -196.6 ps. The synthesis estimate of the layout meets in both builds. The worst paths left
-  run from a tracker entry's read request into the read arbiter's round-robin mask (small), and
-  in the large build from the writeback buffer's data-in entry to its dependency register, from
-  the snoop issue arbiter's last grant to the SNP flit, and through the tracker table's read
-  arbiter.
+  -256.5 ps on the final RTL (best figures of this release, one commit earlier: small -34.5 ps,
+  large -196.6 ps). The synthesis estimate of the layout meets in both builds. The worst paths left
+  run from ingress's lookup register into a tracker entry's phase (small), and in the large build
+  from the snoop issue arbiter's last grant to the SNP flit and from the snoop unit's forward
+  flags into the tracker table's DAT-out arbiter and epochs. The figures were measured before
+  the port delays moved to the virtual clock of the layout, which changes only the port paths,
+  and they move by up to about 200 ps between synthesis runs of similar RTL.
 - Layout of the large build: two whole-block attempts did not route (best: 268 router DRC
   violations with unrouted nets, at 55% utilization). The faults sit at the pin edge of a 128x64
   read-buffer register file that the macro placer put against the die edge. The layout at reduced
