@@ -87,6 +87,9 @@ space := $(empty) $(empty)
 eq_libs = $(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)'))
 
 # $(1) build, $(2) netlist, $(3) work folder, $(4) stages folder of synthesis
+# Log of an equivalence run in folder $(1)
+equivalence_log = $(1)/eqcheck.out
+
 define equivalence_run
 rm -rf $(3) && mkdir -p $(3)/in && \
 gatesyn ref --top $(TOP) $(foreach file,$(MACRO_FILES),--blackbox $(basename $(notdir $(file)))) \
