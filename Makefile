@@ -206,7 +206,7 @@ pnr-report-%:
 
 pnr-equivalence-%:
 	@$(call equivalence_run,$*,$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v,$(EQ_DIR)/$*,$(BUILD_DIR)/synth/$*/stages) || \
-	  { echo "equivalence of the routed $* netlist is not proven, see $(EQ_DIR)/$*/eqcheck.out" >&2; exit 1; }
+	  { echo "equivalence of the routed $* netlist is not proven, see $(call equivalence_log,$(EQ_DIR)/$*)" >&2; exit 1; }
 
 # The bench starts a netlist from x, holds the inputs idle and checks the control outputs. It
 # runs on the synthesized netlist and on the routed one.
