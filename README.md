@@ -139,7 +139,7 @@ CI runs `make lint test elab`, then `make coverage`, which runs the same tests i
 | Branch coverage of `rtl/` | at least 90% | 97.9% (1,145 of 1,169) | `make coverage` |
 | Cover points of the test plan | none at zero | 263 of 263 reached | `make coverage` |
 | Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles; see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 25 killed, 3 proved equivalent, 2 waived | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent, 2 waived, in a clean clone of the final main | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
