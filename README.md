@@ -138,7 +138,7 @@ CI runs `make lint test elab`, then `make coverage`, which runs the same tests i
 | Line coverage of `rtl/` | at least 90% | 99.2% (3,074 of 3,100), in a clean-clone run of `.ci/run` | `make coverage` |
 | Branch coverage of `rtl/` | at least 90% | 97.9% (1,145 of 1,169) | `make coverage` |
 | Cover points of the test plan | none at zero | 263 of 263 reached | `make coverage` |
-| Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles; see `doc/formal.rst` | `make formal` |
+| Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles, in a clean clone of the final main; see `doc/formal.rst` | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent, 2 waived, in a clean clone of the final main | `make mutants` |
 | Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
 
