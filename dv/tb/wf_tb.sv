@@ -214,6 +214,18 @@ module wf_tb;
     end
   end
 
+  // RACE COUNTER OF A CLEAR SWEEP
+  // Read between edges, so the count is settled.
+  function automatic longint unsigned race_count(string name);
+    foreach (u_dut.u_race_cover.count[n])
+    if (u_dut.u_race_cover.Names[n] == name) return u_dut.u_race_cover.count[n];
+    return 0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (env != null && env.clear_race != "") env.clear_race_count = race_count(env.clear_race);
+  end
+
   // A real falling edge, so the asynchronous reset acts before the first clock.
   initial #1 rst_n = 1'b0;
 

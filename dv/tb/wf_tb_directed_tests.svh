@@ -195,6 +195,18 @@ function bit wf_tb_env::build_directed(string test);
       req(r, REQ_GETS, line);
       expect_row("gets_miss");
     end
+
+    // SNP AND DAT-OUT CREDITS FROM THE FIRST ALLOWED CYCLE
+    "credit_first_cycle": begin
+      // Traffic, a reset from idle, traffic again and a reset in mid-traffic (cfg.reset_at).
+      for (int a = 0; a < NumAgents; a++) agents[a].directed = 0;
+      lines.build(rng, cfg.num_lines, cfg.num_sets);
+      cmd(CMD_RANDOM);
+      cmd(CMD_QUIET);
+      cmd(CMD_RESET);
+      cmd(CMD_RANDOM);
+      cmd(CMD_QUIET);
+    end
     // RACES
     "victim_live_tracker": begin
       // L0 has a live tracker (slow FWD_X), L1 a completion-wait entry (slow COMP_ACK),

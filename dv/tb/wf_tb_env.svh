@@ -49,7 +49,8 @@ class wf_tb_env;
     CMD_RESET,
     CMD_INJ_PERIOD_CHECK,
     CMD_HOOK,
-    CMD_HOOK_CHECK
+    CMD_HOOK_CHECK,
+    CMD_CLEAR_SWEEP
   } cmd_e;
 
   // Fields of CMD_SCAN_EXPECT
@@ -359,6 +360,7 @@ class wf_tb_env;
     foreach (agents[a]) agents[a] = new(a, cfg, rng, lines);
     fabric = new(cfg, rng);
     fabric.agents = agents;
+    fabric.early_credits = fabric_early;
     mem = new(cfg, rng);
     apb = new();
     mon = new(cfg);
@@ -408,6 +410,144 @@ class wf_tb_env;
     i.rresp = AxiRespOkay;
     i.bresp = AxiRespOkay;
     return i;
+  endfunction
+
+  // EARLY SNP AND DAT-OUT CREDITS
+  bit fabric_early = 0;
+
+  // The reset in mid-traffic follows the idle one, once the traffic after it is well under way.
+  function void credit_epoch_start();
+    fabric.rise_cycle = now;
+    traffic_started = 0;
+    if (fabric.epochs_idle == 1 && fabric.epochs_mid == 0 && cfg.reset_at == 0)
+      cfg.reset_at = now + 1500;
+  endfunction
+
+  function void credit_final_check();
+    fabric.end_epoch();
+    if (fabric.epochs_idle < 2 || fabric.epochs_mid < 1)
+      tb_error(now, $sformatf("credit epochs: %0d ended idle, %0d in mid-traffic, expected 2 and 1",
+                              fabric.epochs_idle, fabric.epochs_mid));
+  endfunction
+
+  // SOFTWARE CLEAR MEETING AN EVENT
+  // Each point of a sweep places one event at an offset from the CNT_CLEAR write and then reads
+  // the counter. The race counter marks the point whose event met the clear.
+  typedef enum int {
+    CS_REQ,  // a request to a fresh line of the broadcast set
+    CS_DROPS,  // unexpected COMP_ACKs on both RSP-in lanes for value cycles
+    CS_RECORD  // read the counter at addr and keep the point
+  } clear_step_e;
+
+  typedef struct {
+    int              offset;
+    logic [31:0]     count;
+    longint unsigned race;
+    int unsigned     queries;
+  } clear_point_t;
+
+  string           clear_race = "";  // race counter of the sweep, read by wf_tb
+  longint unsigned clear_race_count = 0;
+  clear_point_t    clear_points[$];
+  bit              clear_read_issued = 0;
+  int              clear_events = 1;  // counter events of one burst, 0 takes the last point's
+  int              clear_next_tag = 0;
+  int              clear_set;
+
+  function void clear_step(clear_step_e step, int value = 0, logic [11:0] addr = '0);
+    script.push_back('{kind: CMD_CLEAR_SWEEP, agent: 0, op: int'(step), line: '0, line2: '0,
+                     value: value, addr: addr, data: '0, mask: '0, strb: '1, err: 0});
+  endfunction
+
+  // One point per offset from first to last. A negative offset puts the event first.
+  function void clear_sweep(clear_step_e event_step, logic [31:0] clear_bit, logic [11:0] addr,
+                            int first, int last, int burst = 1);
+    clear_step(CS_RECORD, first - 1, addr);
+    for (int k = first; k <= last; k++) begin
+      quiet_point();
+      if (k < 0) begin
+        clear_step(event_step, burst);
+        wait_cycles(-k);
+        apb_w(RegCntClear, clear_bit);
+      end else begin
+        apb_w(RegCntClear, clear_bit);
+        wait_cycles(k);
+        clear_step(event_step, burst);
+      end
+      quiet_point();
+      clear_step(CS_RECORD, k, addr);
+    end
+  endfunction
+
+  function bit clear_sweep_step(cmd_t c);
+    case (clear_step_e'(c.op))
+      CS_REQ: begin
+        line_addr_t line;
+        line = ln(4000 + clear_next_tag, clear_set);
+        clear_next_tag++;
+        if (!agents[0].issue_raw(REQ_GETS, line, 0, 0))
+          tb_error(now, "request of the clear sweep refused");
+      end
+      CS_DROPS: begin
+        rsp_in_flit_t ack;
+        ack.op = RSP_COMP_ACK;
+        ack.htag = '0;
+        for (int k = 0; k < 2 * c.value; k++) begin
+          ack.src = agent_t'(k % 2 + 1);
+          fabric.forge_rsp(ack, k / 2);
+        end
+      end
+      default: begin
+        if (!clear_read_issued) begin
+          clear_read_issued = 1;
+          apb.read(c.addr);
+        end
+        if (!apb.idle()) return 0;
+        clear_read_issued = 0;
+        clear_points.push_back('{offset: c.value, count: apb.rdata, race: clear_race_count,
+                                 queries: mon.query_count});
+      end
+    endcase
+    return 1;
+  endfunction
+
+  // Before the point whose event met the clear, the event fell before the clear and is cleared.
+  // From that point on it is counted after the clear.
+  function void clear_sweep_check();
+    int meet;
+    meet = 0;
+    for (int k = 1; k < clear_points.size(); k++) begin
+      clear_point_t p;
+      int queries;
+      p = clear_points[k];
+      queries = int'(p.queries - clear_points[k-1].queries);
+      notes.push_back($sformatf("clear sweep offset %0d reads %0d, %0d QUERY flits, race count %0d",
+                                p.offset, p.count, queries, p.race - clear_points[k-1].race));
+      if (p.race != clear_points[k-1].race) begin
+        if (meet != 0) tb_error(now, $sformatf("the event met its clear at offsets %0d and %0d",
+                                               clear_points[meet].offset, p.offset));
+        meet = k;
+      end
+      if (clear_race == "rcv_start_meets_clear" && queries != 1)
+        tb_error(now, $sformatf("%0d QUERY flits at offset %0d, expected 1", queries, p.offset));
+    end
+    if (meet == 0) begin
+      tb_error(now, $sformatf("no point of the sweep reached race counter %s", clear_race));
+      return;
+    end
+
+    // The burst of the last point ends long after the clear, so all of its events are counted.
+    if (clear_events == 0) clear_events = int'(clear_points[$].count);
+    if (clear_events == 0) tb_error(now, "the bursts of the sweep lost no event");
+    for (int k = 1; k < clear_points.size(); k++)
+    if (clear_points[k].count != (k >= meet ? clear_events : 0))
+      tb_error(now, $sformatf(
+               "counter reads %0d after a clear at offset %0d, expected %0d (the event meets the clear at offset %0d)",
+               clear_points[k].count,
+               clear_points[k].offset,
+               k >= meet ? clear_events : 0,
+               clear_points[meet].offset
+               ));
   endfunction
 
   // TEST DEFAULTS
@@ -517,6 +657,16 @@ class wf_tb_env;
         cfg.tput_window = 50000;
         cfg.watchdog = 40000;
         cfg.max_cycles = 2000000;
+      end
+      "credit_first_cycle": begin
+        cfg.num_requests = 2000;
+        cfg.num_lines = 24;
+        cfg.jitter = 12;
+        cfg.delay = 12;
+        cfg.issue_pct = 40;
+        cfg.snp_credits = 4;
+        cfg.dat_out_credits = 8;
+        fabric_early = 1;
       end
       "throughput_all": begin
         cfg.fresh = 1;
@@ -1014,6 +1164,7 @@ class wf_tb_env;
           hook_agent = c.agent;
           hook_other = c.value;
         end
+        CMD_CLEAR_SWEEP: if (!clear_sweep_step(c)) return;
         CMD_HOOK_CHECK: begin
           // value 1: the hook's home tag must be a tracker's own
           if (!hook_fired) tb_error(now, $sformatf("hook %s never fired", hook_kind.name()));
@@ -1050,6 +1201,7 @@ class wf_tb_env;
   endfunction
 
   function void after_reset();
+    if (fabric.early_credits) credit_epoch_start();
     if (cfg.test == "reset_first_access") apb.write(RegSnpTimeout, 32'h0000_0777);
     apb.read('0);
     apb.read('0);
@@ -1283,6 +1435,8 @@ class wf_tb_env;
                  row_min[k]
                  ));
     end
+    if (fabric.early_credits) credit_final_check();
+    if (clear_points.size() != 0) clear_sweep_check();
     foreach (notes[k]) $display("note: %s", notes[k]);
     if (cfg.verbose || rows.size() == 0) ref_print_rows();
     ref_print_queries();

@@ -73,6 +73,18 @@ class wf_tb_fabric;
   longint        first_credit_cycle;
   int unsigned   snp_after_fail;  // SNP flits checked against the failed-agent mask
 
+  // SNP AND DAT-OUT CREDITS FROM THE FIRST ALLOWED CYCLE
+  // The fabric returns them from CreditFirstEdge clock edges after rst_ni rises, without waiting
+  // for the REQ credits, and every reset ends an epoch in which the home must have used them all.
+  localparam int CreditFirstEdge = 2;
+  bit            early_credits = 0;
+  longint        rise_cycle = -1;
+  longint        early_cycle;
+  int            snp_peak;  // SNP flits and DAT-out beats in flight at once
+  int            dat_out_peak;
+  int unsigned   epochs_idle = 0;
+  int unsigned   epochs_mid = 0;
+
   // FORGED FLITS
   // Flits that no agent sent, so the model never sees them. The flags follow the last drive.
   logic [RspInLanes-1:0] rsp_forged;
@@ -85,6 +97,11 @@ class wf_tb_fabric;
   endfunction
 
   function void reset();
+    if (early_credits && rise_cycle >= 0) end_epoch();
+    rise_cycle = -1;
+    early_cycle = -1;
+    snp_peak = 0;
+    dat_out_peak = 0;
     req_q.delete();
     rsp_in_q.delete();
     dat_in_q.delete();
@@ -177,8 +194,9 @@ class wf_tb_fabric;
           '{due: cfg.bp_dat_in != 0 && rng.chance(cfg.bp_dat_in) ? now + rng.below(20) : now,
           kind: 2});
     end
-    if (started && snp_slot_copies.num() == 0 && snp_home_credits == 0 && snp_to_return == 0 &&
-        dat_out_home_credits == 0 && dat_out_to_return == 0 && next_slot == 0) begin
+    if (!early_credits && started && snp_slot_copies.num() == 0 && snp_home_credits == 0 &&
+        snp_to_return == 0 && dat_out_home_credits == 0 && dat_out_to_return == 0 &&
+        next_slot == 0) begin
       snp_to_return = cfg.snp_credits;
       dat_out_to_return = cfg.dat_out_credits;
       next_slot = 1;
@@ -223,6 +241,7 @@ class wf_tb_fabric;
         tb_error(now, $sformatf("DAT out to agent %0d", o.dat_out.dest));
       else dat_out_q.push_back('{due: due(), flit: o.dat_out});
     end
+    if (early_credits && early_cycle >= 0) track_peaks();
   endfunction
 
   // TO THE AGENTS
@@ -337,6 +356,13 @@ class wf_tb_fabric;
     end
 
     // credits to the home
+    if (early_credits && next_slot == 0 && rise_cycle >= 0 && now == rise_cycle + CreditFirstEdge)
+    begin
+      snp_to_return = cfg.snp_credits;
+      dat_out_to_return = cfg.dat_out_credits;
+      next_slot = 1;
+      early_cycle = now;
+    end
     if (snp_to_return > 0 && !(cfg.bp_snp != 0 && rng.chance(cfg.bp_snp))) begin
       snp_to_return--;
       snp_home_credits++;
@@ -347,6 +373,37 @@ class wf_tb_fabric;
       dat_out_home_credits++;
       i.dat_out_crd = 1'b1;
     end
+  endfunction
+
+  // EPOCHS OF EARLY CREDITS
+  function void track_peaks();
+    int in_flight;
+    in_flight = cfg.snp_credits - snp_home_credits - snp_to_return;
+    if (in_flight > snp_peak) snp_peak = in_flight;
+    in_flight = cfg.dat_out_credits - dat_out_home_credits - dat_out_to_return;
+    if (in_flight > dat_out_peak) dat_out_peak = in_flight;
+  endfunction
+
+  // Called at a reset and at the end of the test. A credit that the home dropped keeps the
+  // count in flight below the grant. A reset in mid-traffic finds requests open at the home and
+  // snoops or data in the fabric.
+  function void end_epoch();
+    bit mid;
+    mid = ref_open() != 0 && snp_q.size() + dat_out_q.size() != 0;
+    if (mid) epochs_mid++;
+    else epochs_idle++;
+    $display("note: credit epoch from cycle %0d (first SNP and DAT-out credit at cycle %0d) ended %s at cycle %0d, in flight at most %0d of %0d SNP and %0d of %0d DAT out",
+             rise_cycle, early_cycle, mid ? "in mid-traffic" : "idle", now, snp_peak,
+             cfg.snp_credits, dat_out_peak, cfg.dat_out_credits);
+    if (early_cycle != rise_cycle + CreditFirstEdge)
+      tb_error(now, $sformatf("SNP and DAT-out credits not returned from cycle %0d",
+                              rise_cycle + CreditFirstEdge));
+    if (snp_peak != cfg.snp_credits)
+      tb_error(now, $sformatf("at most %0d SNP flits in flight, the fabric granted %0d", snp_peak,
+                              cfg.snp_credits));
+    if (dat_out_peak != cfg.dat_out_credits)
+      tb_error(now, $sformatf("at most %0d DAT-out beats in flight, the fabric granted %0d",
+                              dat_out_peak, cfg.dat_out_credits));
   endfunction
 
 endclass

@@ -752,6 +752,41 @@ function bit wf_tb_env::build_ras(string test);
       cmd(CMD_DBG_CHECK);
     end
 
+    // COUNTER CLEARS MEETING AN EVENT
+    "rcv_count_clear": begin
+      // Two LOST ways keep the set in broadcast mode, so every request to a fresh line of it
+      // starts a recovery.
+      line_addr_t base;
+      clear_set = 94;
+      base = ln(3900, clear_set);
+      fill_set(base, 3900, 1);
+      inject(3, 1);
+      req(NumAgents - 1, REQ_GETS, cand_lines[0], 0);
+      poll(RegInjCount, '1, 1, 300);
+      cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
+      cmd(CMD_EXPECT_LOST, 0, 0, base);
+      clear_race = "rcv_start_meets_clear";
+      clear_sweep(CS_REQ, 32'h0004_0000, RegRcvCount, -24, 4);
+
+      // The walk of the debug window does not read the lost-line count, so the two lost lines
+      // are recovered to take it back to 0 first.
+      req_pick(NumAgents - 2, REQ_GETS, 1);
+      req_pick(NumAgents - 3, REQ_GETS, 1);
+      scan(base);
+      scan_expect(SC_LOST_COUNT, 0);
+      apb_cmd(CMD_APB_MIN, reg_count(ClsSfUe), 1);
+      expected_errors = 1 << ClsSfUe;
+      cmd(CMD_DBG_CHECK);
+    end
+    "evt_lost_clear": begin
+      // Unexpected COMP_ACKs on both lanes in two cycles are more than the snoop unit can pass on.
+      clear_race = "lost_event_meets_clear";
+      clear_events = 0;
+      clear_sweep(CS_DROPS, 32'h0008_0000, RegEvtLost, -16, 8, 2);
+      apb_cmd(CMD_APB_MIN, reg_count(ClsRspDrop), 1);
+      expected_errors = 1 << ClsRspDrop;
+    end
+
     // WRITE AFTER A FAILED WRITE
     "wr_err_two": begin
       // The write W1 (owner x writes back from O) fails. W2 (sharer y upgrades, stores and
