@@ -8,8 +8,10 @@ Clock and reset
 ---------------
 
 The slice has one clock, ``clk_i`` (425 MHz target), and one active-low asynchronous reset,
-``rst_ni``. Deassertion is synchronized inside the block, so the logic leaves reset two rising
-edges after ``rst_ni`` rises. APB and AXI run on the same clock and reset.
+``rst_ni``. Deassertion is synchronized inside the block, so the logic leaves reset at the second
+rising edge of ``clk_i`` after ``rst_ni`` rises. The cycle that starts at that edge is the first
+cycle out of reset, and its inputs are sampled at the third rising edge. APB and AXI run on the
+same clock and reset.
 
 A reset of the slice forgets every tracker, every waiting request and every filter entry. The
 system must therefore reset or flush the caching agents with it, and the DRAM controller's AXI
@@ -41,8 +43,13 @@ The sweep writes every row of every filter bank invalid with good ECC. It takes 
 large build and 256 in the small one, and starts when the synchronized reset is released. When it
 ends, the slice returns its REQ credits (per class) and DAT-in credits, one credit per channel and
 class per cycle, until every credit is returned. The fabric may send a request in the cycle after
-it has received a credit. The fabric returns its SNP and DAT-out credits to the home at any time
-after reset; the home accepts them during the sweep.
+it has received a credit.
+
+The fabric returns its SNP and DAT-out credits to the home in the first cycle out of reset or
+later, and the home accepts them during the sweep. A credit returned earlier, while ``rst_ni`` is
+low or before the second rising edge after it rises, is not counted, because only the synchronized
+reset releases the credit counters. The fabric must hold such a credit back, and the port checks
+of the slice flag it as an error.
 
 Ports
 -----
@@ -81,7 +88,7 @@ Ports
    * - ``snp_crd_i``
      - in
      - 1
-     - SNP credit return from the fabric, one credit per cycle
+     - SNP credit return from the fabric, one credit per cycle, from the first cycle out of reset
    * - ``rsp_in_valid_i``, ``rsp_in_i``
      - in
      - 2, 2 x 19 / 2 x 16
@@ -105,7 +112,7 @@ Ports
    * - ``dat_out_crd_i``
      - in
      - 1
-     - DAT-out credit return from the fabric, one beat per cycle
+     - DAT-out credit return from the fabric, one beat per cycle, from the first cycle out of reset
    * - ``m_axi_*``
      - 
      - 

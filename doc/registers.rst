@@ -285,9 +285,14 @@ Counters
 --------
 
 Each class has a 32-bit counter of its events. It counts every event, also those that overflow the
-capture, and adds up to five events in one cycle. It saturates at 0xFFFF_FFFF. A CNT_CLEAR write
-clears the counter, and events of the same cycle are counted after the clear. INJ_COUNT and
-SCRUB_PASSES behave the same way.
+capture, and adds up to five events in one cycle. It saturates at 0xFFFF_FFFF.
+
+Software clears a counter by writing 1 to its bit of CNT_CLEAR. This holds for ERR_COUNT, INJ_COUNT,
+SCRUB_PASSES, RCV_COUNT and EVT_LOST alike. The clear takes effect in the access phase of the write
+(the cycle in which PSEL, PENABLE and PREADY are high). It removes the count that the register shows
+in that cycle, and every event not yet in that count is counted after the clear. An event that
+meets the clear is therefore never lost, and a counter that had seen nothing else reads 1 after it.
+A read whose setup phase follows the write returns the new count.
 
 Recoveries and lost events
 --------------------------
@@ -296,7 +301,9 @@ RCV_COUNT counts every QUERY broadcast started, by a request or by a recovery tr
 counts error events that a unit could not pass on because its holding register for that source was
 still full. Such an event is in neither the capture nor ERR_COUNT, and it sets ERR_OVERFLOW of its
 class. EVT_LOST adds one for each class of each unit that lost an event in a cycle. Both counters
-are 32 bits, saturate, and are cleared through CNT_CLEAR like the other counters.
+are 32 bits, saturate, and are cleared through CNT_CLEAR like the other counters. They show an
+event two cycles after it happens, because it is registered once on its way from the unit that
+reports it.
 
 Failed-agent mask
 -----------------
