@@ -621,6 +621,10 @@ module wf_home_node
                    clk_i, rst_ni)
 
   // Credits
+  // A credit sampled before the synchronized reset is released is dropped, so the first two
+  // checks also run while rst_ni is low.
+  `WF_ASSERT_NEVER(SnpCreditInReset, snp_crd_i && !rst_n, clk_i, 1'b1)
+  `WF_ASSERT_NEVER(DatOutCreditInReset, dat_out_crd_i && !rst_n, clk_i, 1'b1)
   `WF_ASSERT_NEVER(SnpWithoutCredit, snp_valid_o && (snp_credits_q == '0), clk_i, rst_n)
   `WF_ASSERT_NEVER(DatOutWithoutCredit, dat_out_valid_o && (dat_out_credits_q == '0), clk_i, rst_n)
   `WF_ASSERT_NEVER(SnpCreditAboveLimit, snp_crd_i && !snp_valid_o &&
