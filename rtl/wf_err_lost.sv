@@ -17,14 +17,12 @@ module wf_err_lost
 );
 
   // Both inputs come from deep logic in their units, so they are registered before they reach
-  // the overflow bits and the counter adder. The clear is delayed by the same cycle, so an event
-  // is still counted after a clear of its own cycle.
+  // the overflow bits and the counter adder. A clear loads the flags held in that register, which
+  // the count does not show yet, to avoid losing them.
   logic [NumErrClasses-1:0] snoop_lost_q;
   logic [NumErrClasses-1:0] mem_lost_q;
-  logic                     clear_q;
   logic [     LostSumW-1:0] lost_sum;
   logic [       CountW-1:0] count_q;
-  logic [       CountW-1:0] count_base;
   logic [         CountW:0] count_next;
 
   always_comb begin
@@ -34,33 +32,35 @@ module wf_err_lost
     end
   end
 
-  assign count_base = clear_q ? '0 : count_q;
-  assign count_next = {1'b0, count_base} + (CountW + 1)'(lost_sum);
+  assign count_next = {1'b0, count_q} + (CountW + 1)'(lost_sum);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       snoop_lost_q <= '0;
       mem_lost_q   <= '0;
-      clear_q      <= 1'b0;
       count_q      <= '0;
     end else begin
       snoop_lost_q <= snoop_lost_i;
       mem_lost_q   <= mem_lost_i;
-      clear_q      <= clear_i;
-      count_q      <= count_next[CountW] ? '1 : count_next[CountW-1:0];
+      if (clear_i) begin
+        count_q <= CountW'(lost_sum);
+      end else begin
+        count_q <= count_next[CountW] ? '1 : count_next[CountW-1:0];
+      end
     end
   end
 
   assign lost_o  = snoop_lost_q | mem_lost_q;
-  assign count_o = count_base;
+  assign count_o = count_q;
 
   // ASSERTIONS
-  // Every lost flag reaches lost_o a cycle later and the count a cycle after that. A clear in
-  // the cycle between drops the flags of the cycle before it from the count, because the input
-  // register delays them by one cycle more than the clear.
+  // Every lost flag reaches lost_o a cycle later and the count a cycle after that. A clear takes
+  // away the count shown in its cycle and nothing else, so the flags on lost_o in that cycle are
+  // counted after it.
 `ifndef SYNTHESIS
   logic [NumErrClasses-1:0] lost_seen_q;
   logic [     LostSumW-1:0] lost_now;
+  logic [     LostSumW-1:0] lost_now_q;
   logic [       CountW-1:0] count_expect_q;
   logic [         CountW:0] expect_sum;
   logic                     clear_seen_q;
@@ -72,24 +72,26 @@ module wf_err_lost
     end
   end
 
-  assign expect_sum = {1'b0, count_o} + (CountW + 1)'(lost_now);
+  assign expect_sum = {1'b0, clear_i ? CountW'(0) : count_o} + (CountW + 1)'(lost_now);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lost_seen_q    <= '0;
+      lost_now_q     <= '0;
       count_expect_q <= '0;
       clear_seen_q   <= 1'b0;
     end else begin
       lost_seen_q    <= snoop_lost_i | mem_lost_i;
+      lost_now_q     <= lost_now;
       count_expect_q <= expect_sum[CountW] ? '1 : expect_sum[CountW-1:0];
       clear_seen_q   <= clear_i;
     end
   end
 
   `WF_ASSERT(LostFlagged_A, lost_o == lost_seen_q)
-  `WF_ASSERT_IMPLIES(LostCounted_A, !clear_seen_q, count_o == count_expect_q)
-  `WF_ASSERT_IMPLIES(LostCleared_A, clear_seen_q, count_o == '0)
-  `WF_COVER(LostClearGap_C, clear_i && lost_now != '0)
+  `WF_ASSERT(LostCounted_A, count_o == count_expect_q)
+  `WF_ASSERT_IMPLIES(LostCleared_A, clear_seen_q, count_o == CountW'(lost_now_q))
+  `WF_COVER(LostMeetsClear_C, clear_i && lost_now != '0)
 `endif
 
 endmodule

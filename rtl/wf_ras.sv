@@ -113,30 +113,18 @@ module wf_ras
   );
 
   // RECOVERY STARTS
-  // The start comes from deep logic in the snoop unit, so it is registered before the counter
-  // adder. The clear is delayed by the same cycle, so a start is still counted after a clear of
-  // its own cycle.
-  logic              rcv_start_q;
   logic              rcv_count_clear;
-  logic              rcv_count_clear_q;
-  logic [CountW-1:0] rcv_count_q;
-  logic [CountW-1:0] rcv_count_base;
-  logic [  CountW:0] rcv_count_next;
+  logic [CountW-1:0] rcv_count;
 
-  assign rcv_count_base = rcv_count_clear_q ? '0 : rcv_count_q;
-  assign rcv_count_next = {1'b0, rcv_count_base} + (CountW + 1)'(rcv_start_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rcv_start_q       <= 1'b0;
-      rcv_count_clear_q <= 1'b0;
-      rcv_count_q       <= '0;
-    end else begin
-      rcv_start_q       <= rcv_start_i;
-      rcv_count_clear_q <= rcv_count_clear;
-      rcv_count_q       <= rcv_count_next[CountW] ? '1 : rcv_count_next[CountW-1:0];
-    end
-  end
+  wf_rcv_count #(
+    .CountW(CountW)
+  ) u_rcv_count (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .start_i(rcv_start_i),
+    .clear_i(rcv_count_clear),
+    .count_o(rcv_count)
+  );
 
   wf_err_log #(
     .NumSources(NumSources)
@@ -242,7 +230,7 @@ module wf_ras
     .status_clear_o   (status_clear),
     .overflow_clear_o (overflow_clear),
     .count_clear_o    (count_clear),
-    .rcv_count_i      (rcv_count_base),
+    .rcv_count_i      (rcv_count),
     .evt_lost_i       (evt_lost_count),
     .rcv_count_clear_o(rcv_count_clear),
     .evt_lost_clear_o (evt_lost_clear),

@@ -18,6 +18,7 @@ rtl/wf_plru.sv
 rtl/wf_ram_1p.sv
 rtl/wf_ram_1r1w.sv
 rtl/wf_ras.sv
+rtl/wf_rcv_count.sv
 rtl/wf_rcv_queue.sv
 rtl/wf_req_fifo.sv
 rtl/wf_req_ingress.sv

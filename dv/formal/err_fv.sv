@@ -1,5 +1,5 @@
 // Proof harness of the error path: two merging units, the lost-event counter and the error log,
-// connected as in the RAS unit.
+// connected as in the RAS unit, beside the recovery counter.
 module wf_err_fv
   import wf_pkg::*;
 (
@@ -12,6 +12,8 @@ module wf_err_fv
     input logic                              agent_fail_valid_i,
     input agent_t                            agent_fail_i,
     input logic                              lost_clear_i,
+    input logic                              rcv_start_i,
+    input logic                              rcv_clear_i,
     input logic     [NumErrClasses-1:0]      status_clear_i,
     input logic     [NumErrClasses-1:0]      overflow_clear_i,
     input logic     [NumErrClasses-1:0]      count_clear_i
@@ -103,6 +105,17 @@ module wf_err_fv
       .capture_o           (capture),
       .count_o             (count),
       .failed_mask_o       (failed_mask)
+  );
+
+  // RECOVERY COUNTER
+  logic [31:0] rcv_count;
+
+  wf_rcv_count u_rcv_count (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .start_i(rcv_start_i),
+      .clear_i(rcv_clear_i),
+      .count_o(rcv_count)
   );
 
 endmodule
