@@ -66,7 +66,7 @@ module wf_scrubber
         set_q <= set_q + set_t'(1'b1);
       end
       if (pass_clear_i) begin
-        passes_q <= '0;
+        passes_q <= CountW'(pass_done);
       end else if (pass_done && (passes_q != '1)) begin
         passes_q <= passes_q + CountW'(1'b1);
       end
@@ -84,5 +84,6 @@ module wf_scrubber
 
   `WF_ASSERT(TakeOnlyPending_A, take_i |-> pending_q)
   `WF_ASSERT(NoReqBeforeInit_A, req_o |-> init_done_i)
+  `WF_ASSERT(PassKeptOnClear_A, pass_clear_i |=> passes_o == CountW'($past(pass_done)))
 
 endmodule
