@@ -7,6 +7,13 @@ module wf_tb_race_cover
 ) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
+    // credits after reset and counter clears
+    input logic                                       snp_crd_i,
+    input logic                                       dat_out_crd_i,
+    input logic          [NumErrClasses-1:0]          lost_i,
+    input logic                                       lost_clear_i,
+    input logic                                       rcv_start_i,
+    input logic                                       rcv_clear_i,
     // requests and snoops
     input logic                                       req_valid_i,
     input req_flit_t                                  req_i,
@@ -62,6 +69,10 @@ module wf_tb_race_cover
 
   // COUNTERS
   typedef enum int {
+    // credits after reset and counter clears
+    CntCreditFirstCycle,
+    CntLostEventMeetsClear,
+    CntRcvStartMeetsClear,
     // hazard CAM, wait queue and hand-off
     CntHeadOnRelease,
     CntHandoff,
@@ -108,6 +119,9 @@ module wf_tb_race_cover
   } counter_e;
 
   localparam string Names[NumCounters] = '{
+      "credit_first_cycle",
+      "lost_event_meets_clear",
+      "rcv_start_meets_clear",
       "head_on_release",
       "handoff",
       "waiter_holds_line",
@@ -226,6 +240,19 @@ module wf_tb_race_cover
     return 0;
   endfunction
 
+  // RESET AND CLEAR HISTORY
+  // A lost flag or recovery start in the cycle before a clear is still in the counter's input
+  // register when the clear acts.
+  logic                     reset_q = 1'b1;
+  logic [NumErrClasses-1:0] lost_q;
+  logic                     rcv_start_q;
+
+  always @(posedge clk_i) begin
+    reset_q     <= !rst_ni;
+    lost_q      <= rst_ni ? lost_i : '0;
+    rcv_start_q <= rst_ni && rcv_start_i;
+  end
+
   // ONE CYCLE
   always @(posedge clk_i) begin
     if (rst_ni) begin
@@ -235,6 +262,11 @@ module wf_tb_race_cover
       line_history_t                  h;
       bit                             stepped;
       cycle++;
+
+      // FIRST CREDITS AND COUNTER CLEARS
+      if (reset_q && (snp_crd_i || dat_out_crd_i)) count[CntCreditFirstCycle]++;
+      if (lost_clear_i && lost_q != '0) count[CntLostEventMeetsClear]++;
+      if (rcv_clear_i && rcv_start_q) count[CntRcvStartMeetsClear]++;
 
       released = rel_fast_i;
       if (rel_valid_i) released[rel_idx_i] = 1'b1;
@@ -545,6 +577,12 @@ endmodule
 bind wf_home_node wf_tb_race_cover u_race_cover (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
+    .snp_crd_i        (snp_crd_i),
+    .dat_out_crd_i    (dat_out_crd_i),
+    .lost_i           (snoop_err_lost | mem_err_lost),
+    .lost_clear_i     (u_ras.evt_lost_clear),
+    .rcv_start_i      (qry_start_valid),
+    .rcv_clear_i      (u_ras.rcv_count_clear),
     .req_valid_i      (req_valid_i),
     .req_i            (req_i),
     .snp_valid_i      (snp_valid_o),
@@ -575,9 +613,9 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .res_valid_i      (res_valid),
     .res_i            (res),
     .sf_write_i       (sf_write),
-    // The only references below the home node's own signals: the class FIFO and wait-queue
-    // ports inside ingress, and the timeout flags and epoch unit of the tracker table. An expired
-    // wait that poisons nothing is a COMP_ACK wait.
+    // The only references below the home node's own signals: the counter clears of the RAS unit
+    // above, the class FIFO and wait-queue ports inside ingress, and the timeout flags and epoch
+    // unit of the tracker table. An expired wait that poisons nothing is a COMP_ACK wait.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
