@@ -156,14 +156,16 @@ only for the stated number of cycles after reset.
      - none
    * - ``err``
      - two ``wf_err_merge`` of three sources each, ``wf_err_lost`` and ``wf_err_log`` of five
-       sources, connected as in ``wf_ras``
+       sources, connected as in ``wf_ras``, and ``wf_rcv_count``
      - an event that finds its holding register full raises its class on ``lost_o`` in that
        cycle (``LostFlagged_A``); a held event leaves once, with its contents, within one round of
        the sources (``EventOut_A``, ``EventTakenInRound_A``); every lost flag reaches the log's
        ``lost_i`` a cycle later; every event is counted in its class (``CountExact_A``); every
        event the capture cannot keep, lost ones included, sets the overflow flag
-       (``OverflowOnLoss_A``); ``EVT_LOST`` counts every lost flag unless a clear falls in the
-       cycle after the loss (``LostCounted_A``, ``LostCleared_A``)
+       (``OverflowOnLoss_A``); ``EVT_LOST`` counts every lost flag and ``RCV_COUNT`` every
+       recovery start, and a clear removes only the count shown in its cycle, so an event that
+       meets the clear is counted after it (``LostCounted_A``, ``LostCleared_A``,
+       ``RcvCounted_A``, ``RcvCleared_A``)
      - prove
      - 6
      - none
@@ -257,13 +259,6 @@ check, as described under findings.
 Findings
 --------
 
-- ``EVT_LOST`` misses an event lost in the cycle just before a software clear of the counter.
-  The lost flags are registered once before the counter, and the clear is delayed by one cycle,
-  so flags of cycle t are added in cycle t+2 while a clear written in cycle t+1 takes the count
-  to 0 in that same cycle. The class's overflow flag is still set, because the log's own
-  delayed clear keeps the events of its cycle. ``RCV_COUNT`` has the same structure and misses a
-  recovery start in the cycle before its clear. The proof states this window
-  (``LostCleared_A``) rather than hiding it, and the cover ``LostClearGap_C`` reaches it.
 - A COMP_ACK taken for a back-invalidation or for a PUTX after WB_GO used to stop the timeout
   of that tracker's writeback data, because the progress module requests its timeout service
   only while it has seen neither the data nor a COMP_ACK. The victim's owner and the PUTX

@@ -88,11 +88,12 @@ Features
    * - APB registers, counters, interrupt, scrubber, debug window, injection
      - ``top_regs_access``, ``top_regs_failed``, ``top_ce_words``, ``top_inj_repeat_period``,
        ``top_large_err_rate``
-     - the cg_apb bins
+     - the cg_apb bins, ``race.lost_event_meets_clear``, ``race.rcv_start_meets_clear``
    * - Reset and initialization sweep
      - ``top_reset_async``, ``top_reset_mid``, ``top_reset_first_access``,
        ``top_reset_recovery``
-     - ``credit_req_read_full``, ``credit_req_wb_full``, ``credit_dat_in_full``
+     - ``credit_req_read_full``, ``credit_req_wb_full``, ``credit_dat_in_full``,
+       ``race.credit_first_cycle``
 
 Protocol table
 --------------
