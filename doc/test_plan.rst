@@ -87,11 +87,13 @@ Features
      - the ``axi_*`` points
    * - APB registers, counters, interrupt, scrubber, debug window, injection
      - ``top_regs_access``, ``top_regs_failed``, ``top_ce_words``, ``top_inj_repeat_period``,
-       ``top_large_err_rate``
+       ``top_large_err_rate``; a counter clear meeting an event in ``top_evt_lost_clear``,
+       ``top_rcv_count_clear`` and their large copies
      - the cg_apb bins, ``race.lost_event_meets_clear``, ``race.rcv_start_meets_clear``
    * - Reset and initialization sweep
      - ``top_reset_async``, ``top_reset_mid``, ``top_reset_first_access``,
-       ``top_reset_recovery``
+       ``top_reset_recovery``; SNP and DAT-out credits from the first cycle out of reset in
+       ``top_credit_first_cycle`` and ``top_large_credit_first_cycle``
      - ``credit_req_read_full``, ``credit_req_wb_full``, ``credit_dat_in_full``,
        ``race.credit_first_cycle``
 
