@@ -198,14 +198,17 @@ function bit wf_tb_env::build_directed(string test);
 
     // SNP AND DAT-OUT CREDITS FROM THE FIRST ALLOWED CYCLE
     "credit_first_cycle": begin
-      // Traffic, a reset from idle, traffic again and a reset in mid-traffic (cfg.reset_at).
+      // Traffic, a reset from idle, traffic again and a reset in mid-traffic, then traffic.
       for (int a = 0; a < NumAgents; a++) agents[a].directed = 0;
       lines.build(rng, cfg.num_lines, cfg.num_sets);
       cmd(CMD_RANDOM);
       cmd(CMD_QUIET);
       cmd(CMD_RESET);
       cmd(CMD_RANDOM);
+      cmd(CMD_RESET, 0, 0, '0, 2);
+      cmd(CMD_RANDOM);
       cmd(CMD_QUIET);
+      cmd(CMD_DBG_CHECK);
     end
     // RACES
     "victim_live_tracker": begin

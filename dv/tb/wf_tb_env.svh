@@ -415,12 +415,9 @@ class wf_tb_env;
   // EARLY SNP AND DAT-OUT CREDITS
   bit fabric_early = 0;
 
-  // The reset in mid-traffic follows the idle one, once the traffic after it is well under way.
   function void credit_epoch_start();
     fabric.rise_cycle = now;
     traffic_started = 0;
-    if (fabric.epochs_idle == 1 && fabric.epochs_mid == 0 && cfg.reset_at == 0)
-      cfg.reset_at = now + 1500;
   endfunction
 
   function void credit_final_check();
@@ -659,7 +656,7 @@ class wf_tb_env;
         cfg.max_cycles = 2000000;
       end
       "credit_first_cycle": begin
-        cfg.num_requests = 2000;
+        cfg.num_requests = 1200;
         cfg.num_lines = 24;
         cfg.jitter = 12;
         cfg.delay = 12;
@@ -1150,6 +1147,13 @@ class wf_tb_env;
         end
         CMD_WRITE_ORDER: write_order_check(c.line);
         CMD_RESET: begin
+          // value bit 1 keeps the traffic going until requests are open and snoops and data are
+          // in the fabric
+          if (c.value[1] && !(ref_open() != 0 && fabric.snp_q.size() != 0 &&
+                              fabric.dat_out_q.size() != 0)) begin
+            traffic(1);
+            return;
+          end
           reset_request   = 1;
           first_req_valid = c.value[0];
           first_req_line  = c.line;
