@@ -448,6 +448,7 @@ class wf_tb_env;
   clear_point_t    clear_points[$];
   bit              clear_read_issued = 0;
   int              clear_events = 1;  // counter events of one burst, 0 takes the last point's
+  int              clear_queries = -1;  // QUERY flits of one point, -1 leaves them unchecked
   int              clear_next_tag = 0;
   int              clear_set;
 
@@ -525,8 +526,9 @@ class wf_tb_env;
                                                clear_points[meet].offset, p.offset));
         meet = k;
       end
-      if (clear_race == "rcv_start_meets_clear" && queries != 1)
-        tb_error(now, $sformatf("%0d QUERY flits at offset %0d, expected 1", queries, p.offset));
+      if (clear_queries >= 0 && queries != clear_queries)
+        tb_error(now, $sformatf(
+                 "%0d QUERY flits at offset %0d, expected %0d", queries, p.offset, clear_queries));
     end
     if (meet == 0) begin
       tb_error(now, $sformatf("no point of the sweep reached race counter %s", clear_race));

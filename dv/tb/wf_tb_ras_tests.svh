@@ -766,6 +766,7 @@ function bit wf_tb_env::build_ras(string test);
       cmd(CMD_DBG_CHECK, 0, 0, '0, 1);
       cmd(CMD_EXPECT_LOST, 0, 0, base);
       clear_race = "rcv_start_meets_clear";
+      clear_queries = 1;
       clear_sweep(CS_REQ, 32'h0004_0000, RegRcvCount, -24, 4);
 
       // The walk of the debug window does not read the lost-line count, so the two lost lines
