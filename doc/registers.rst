@@ -291,8 +291,8 @@ Software clears a counter by writing 1 to its bit of CNT_CLEAR. This holds for E
 SCRUB_PASSES, RCV_COUNT and EVT_LOST alike. The clear takes effect in the access phase of the write
 (the cycle in which PSEL, PENABLE and PREADY are high). It removes the count that the register shows
 in that cycle, and every event not yet in that count is counted after the clear. An event that
-meets the clear is therefore never lost, and a counter that had seen nothing else reads 1 after it.
-A read whose setup phase follows the write returns the new count.
+meets the clear is therefore never lost, and a single one leaves the counter at 1. A read whose
+setup phase follows the write returns the new count.
 
 Recoveries and lost events
 --------------------------
