@@ -280,6 +280,11 @@ module wf_hazard_cam
                    )]) || (move_pend_q[1] && !valid_q[trk_slot(move_trk_q[1])]))
   `WF_ASSERT_NEVER(a_move_pend_released, (move_pend_q[0] && released[trk_slot(move_trk_q[0]
                    )]) || (move_pend_q[1] && released[trk_slot(move_trk_q[1])]))
+  `WF_ASSERT_NEVER(a_move_pend_binv, (move_pend_q[0] && binv_q[trk_slot(move_trk_q[0]
+                   )]) || (move_pend_q[1] && binv_q[trk_slot(move_trk_q[1])]))
+  `WF_ASSERT_NEVER(
+      a_move_pend_same,
+      move_pend_q == 2'b11 && (move_trk_q[0] == move_trk_q[1] || move_cw_q[0] == move_cw_q[1]))
   `WF_ASSERT_NEVER(a_move_from_empty, (move_valid_i[0] && !valid_q[trk_slot(move_trk_i[0]
                    )]) || (move_valid_i[1] && !valid_q[trk_slot(move_trk_i[1])]))
 

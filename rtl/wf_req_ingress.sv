@@ -689,6 +689,7 @@ module wf_req_ingress
       (admit_new || admit_held) && failed_mask_i[admit_req.src] && admit_req.op < REQ_PUTX)
   `WF_ASSERT_NEVER(a_rcv_turn_admit, rcv_turn_q && fifo_pop != '0)
   `WF_ASSERT_NEVER(a_push_class, wq_push && push_class != class_gnt)
+  `WF_ASSERT(a_wb_first, wb_first_q == u_class_arb.mask_q[CLASS_WB])
   `WF_ASSERT_NEVER(a_rcv_lookup,
                    rcv_turn_q && rcv_req_valid_i && lookup_q[RcvPort] != rcv_req_addr_i)
   `WF_ASSERT_NEVER(a_read_lookup,
@@ -711,18 +712,20 @@ module wf_req_ingress
   `WF_ASSERT_NEVER(a_fifo_overflow, (fifo_push & fifo_full & ~fifo_pop) != '0)
 
   // WAITERS AND HOLDERS
-  // A waiter that holds its line shares it with no CAM slot and no other waiter. A waiter that
-  // does not is queued behind a slot of its line whose waiter flag is set, or behind an older
-  // waiter that holds the line, so a release always hands the line on. Only a victim slot may
-  // hold a waiter's line without the flag. The line masks of the waiters follow the CAM. These
-  // checks read the CAM and the queue through the hierarchy.
+  // A waiter that holds its line shares it with no CAM slot and no other waiter, and no older
+  // waiter has its line. A waiter that does not is queued behind a slot of its line whose waiter
+  // flag is set, or behind an older waiter that holds the line, so a release always hands the
+  // line on. Only a victim slot may hold a waiter's line without the flag. The line masks of the
+  // waiters follow the CAM. These checks read the CAM and the queue through the hierarchy.
   logic holder_shared;
+  logic holder_late;
   logic waiter_stranded;
   logic waiter_mask_wrong;
   logic waiter_unflagged;
 
   always_comb begin
     holder_shared     = 1'b0;
+    holder_late       = 1'b0;
     waiter_stranded   = 1'b0;
     waiter_mask_wrong = 1'b0;
     waiter_unflagged  = 1'b0;
@@ -748,6 +751,13 @@ module wf_req_ingress
         end
       end
       for (int unsigned v = 0; v < WaitDepth; v++) begin
+        if (v < w && wq_valid[v] && wq_holding[w] && line_local(
+                wq_req[v].addr
+            ) == line_local(
+                wq_req[w].addr
+            )) begin
+          holder_late = 1'b1;
+        end
         if (v != w && wq_holding[v] && line_local(
                 wq_req[v].addr
             ) == line_local(
@@ -768,6 +778,7 @@ module wf_req_ingress
   end
 
   `WF_ASSERT_NEVER(a_holder_alone, holder_shared)
+  `WF_ASSERT_NEVER(a_holder_first, holder_late)
   `WF_ASSERT_NEVER(a_waiter_behind_holder, waiter_stranded)
   `WF_ASSERT_NEVER(a_waiter_mask, waiter_mask_wrong)
   `WF_ASSERT_NEVER(a_waiter_flagged, waiter_unflagged)

@@ -61,5 +61,6 @@ module wf_rr_arb #(
   `WF_ASSERT(a_gnt_onehot, $countones(gnt_o) <= 1)
   `WF_ASSERT(a_gnt_in_req, (gnt_o & ~req_i) == '0)
   `WF_ASSERT(a_gnt_when_req, valid_o == (gnt_o != '0))
+  `WF_ASSERT(a_mask_form, !mask_q[0] && prefix_or(mask_q) == mask_q)
 
 endmodule
