@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 6
+mode prove
+depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL --no-synthesis-define -I . wf_cfg_formal_pkg.sv wf_pkg.sv wf_rr_arb.sv wf_req_fifo.sv wf_hazard_cam.sv wf_wait_queue.sv wf_req_ingress.sv hazard_fv.sv --top wf_hazard_fv

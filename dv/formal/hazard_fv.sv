@@ -3,20 +3,28 @@
 module wf_hazard_fv
   import wf_pkg::*;
   import wf_cfg_pkg::*;
-(
+#(
+    // Lines take four values, so that every slot and waiter can meet any other. The lines are
+    // only compared, so their values matter no further.
+    localparam int unsigned NumLines = 4,
+    localparam type line_sel_t = logic [$clog2(NumLines)-1:0]
+) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input agent_mask_t                           failed_mask_i,
     input logic                                  req_valid_i,
-    input req_flit_t                             req_i,
+    input req_op_e                               req_op_i,
+    input slice_id_t                             req_slice_i,
+    input line_sel_t                             req_line_i,
     input trk_mask_t                             gen_free_i,
     input logic                                  hoff_free_i,
     input logic        [ NumRcvTrk-1:0]          rcv_free_i,
     input logic                                  rcv_req_valid_i,
-    input local_addr_t                           rcv_req_addr_i,
+    input line_sel_t                             rcv_req_line_i,
     input logic                                  new_op_ready_i,
     input logic                                  res_valid_i,
-    input sf_result_t                            res_i,
+    input sf_result_t                            res_free_i,
+    input line_sel_t                             res_binv_line_i,
     input set_t                                  held_set_i,
     input logic                                  rel_valid_i,
     input home_idx_t                             rel_idx_i,
@@ -28,9 +36,20 @@ module wf_hazard_fv
 
   localparam slice_id_t SliceId = '0;
 
-  // Lines take four values, so that every slot and waiter can meet any other. The lines are
-  // only compared, so their values matter no further.
-  localparam int unsigned NumLines = 4;
+  // LINES
+  // Lines are driven from a narrow free value, so that the solvers see constant upper bits.
+  req_flit_t   req_i;
+  local_addr_t rcv_req_addr_i;
+  sf_result_t  res_i;
+
+  always_comb begin
+    req_i           = '0;
+    req_i.op        = req_op_i;
+    req_i.addr      = local_line(local_addr_t'(req_line_i), req_slice_i);
+    rcv_req_addr_i  = local_addr_t'(rcv_req_line_i);
+    res_i           = res_free_i;
+    res_i.binv_addr = local_addr_t'(res_binv_line_i);
+  end
 
   logic        [NumReqClasses-1:0] crd_rtn;
   logic                            rcv_req_ready;
@@ -147,8 +166,8 @@ module wf_hazard_fv
   // holds its line or of a slot being released, whose line is held with its way or is not in
   // the filter.
   // The recovery queue keeps its head line until ingress takes it.
-  logic        rcv_wait_q;
-  local_addr_t rcv_addr_q;
+  logic      rcv_wait_q;
+  line_sel_t rcv_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -156,20 +175,18 @@ module wf_hazard_fv
       rcv_addr_q <= '0;
     end else begin
       rcv_wait_q <= rcv_req_valid_i && !rcv_req_ready;
-      rcv_addr_q <= rcv_req_addr_i;
+      rcv_addr_q <= rcv_req_line_i;
     end
   end
 
   always_comb begin
     if (rst_ni && rcv_wait_q) begin
-      assume (rcv_req_valid_i && rcv_req_addr_i == rcv_addr_q);
+      assume (rcv_req_valid_i && rcv_req_line_i == rcv_addr_q);
     end
   end
 
   always_comb begin
     if (rst_ni) begin
-      assume (32'(line_local(req_i.addr)) < NumLines && req_i.src == '0 && req_i.txn == '0);
-      assume (32'(rcv_req_addr_i) < NumLines && 32'(res_i.binv_addr) < NumLines);
       assume (!(req_valid_i && req_i.op != REQ_PUTX && u_ingress.fifo_full[CLASS_READ]));
       assume (!(req_valid_i && req_i.op == REQ_PUTX && u_ingress.fifo_full[CLASS_WB]));
 
@@ -243,6 +260,50 @@ module wf_hazard_fv
           end
         end
       end
+    end
+  end
+
+  // HARNESS INVARIANTS
+  // A recovery turn starts only on a line that the queue offers and ingress has not taken.
+  local_addr_t rcv_lookup;
+
+  assign rcv_lookup = u_ingress.lookup_q[CLASS_WB];
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      a_rcv_turn_line :
+      assert (!u_ingress.rcv_turn_q || (rcv_wait_q && rcv_lookup == local_addr_t'(rcv_addr_q)));
+    end
+  end
+
+  // REACH
+  // Covers that show how far a run gets: a full wait queue, a hand-off on release, a waiter
+  // that takes its line without a tracker, and a full queue whose every waiter is queued
+  // behind a flagged slot.
+  logic all_behind_flagged;
+
+  always_comb begin
+    all_behind_flagged = u_ingress.wq_full;
+    for (int unsigned w = 0; w < WaitDepth; w++) begin
+      logic flagged;
+      flagged = 1'b0;
+      for (int unsigned s = 0; s < NumHomeIdx; s++) begin
+        if (valid[s] && waiter[s] && line[s] == line_local(wq_req[w].addr)) begin
+          flagged = 1'b1;
+        end
+      end
+      all_behind_flagged = all_behind_flagged && flagged && !wq_holding[w];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_queue_full : cover (u_ingress.wq_full);
+      c_handoff : cover (u_ingress.rel_take);
+      c_waiter_holds : cover (u_ingress.wq_hold);
+      c_holder_takes : cover (u_ingress.hold_take);
+      c_full_behind_flagged : cover (all_behind_flagged);
+      c_full_handoff : cover (u_ingress.wq_full && u_ingress.rel_take);
     end
   end
 
