@@ -179,12 +179,10 @@ only for the stated number of cycles after reset.
        so a release hands its line on; a waiter leaves only when no older waiter of its line is
        queued (``a_wq_order``); a waiter keeps its place and request until it is removed, so none
        is lost or duplicated (``a_watch_queued``); the waiters' line masks follow the CAM
-       (``a_waiter_mask``)
-     - bmc
-     - 6
-     - k-induction does not close with these invariants, PDR found no proof in 20 minutes, and
-       the seventh BMC step did not finish in 10 minutes on the shared machine, so the proof
-       covers the first six cycles after reset only
+       (``a_waiter_mask``); the state invariants listed under the ingress hazard proof below
+     - prove, k-induction of depth 2 (smtbmc, bitwuzla)
+     - unbounded
+     - none
    * - ``trk_progress``
      - ``wf_trk_entry`` (general tracker 0) with its ``wf_trk_progress``, and
        ``wf_snp_rsp_check`` delivering COMP_ACK, in the proof configuration
@@ -227,6 +225,38 @@ with a way, of another victim, of a waiter that holds its line, or of a slot bei
 Most of these rules are assertions of the CAM and the tracker table that every simulation
 checks. The victim and race rules are kept by the pipeline and the tracker entry and are not
 asserted as such.
+
+Ingress hazard proof
+--------------------
+
+The hazard proof closes by k-induction of depth 2. The relations between CAM slots, waiters and
+their line masks that simulation already checked carry most of it. The induction also needs the
+following state invariants, each an assertion of the unit it describes, so that every
+simulation checks them as well:
+
+- the priority mask of ``wf_rr_arb`` never includes requester 0 and covers every requester
+  above its lowest set bit (``a_mask_form``), and the WB-first flag of ingress equals the mask
+  bit of the WB class (``a_wb_first``);
+- a pending move never names a victim slot, and two pending moves name different trackers and
+  different completion-wait entries (``a_move_pend_binv``, ``a_move_pend_same``);
+- a waiter that holds its line has no older waiter of that line (``a_holder_first``), which
+  lets the induction prove ``a_wq_order``.
+
+The harness holds one invariant of its own environment: a recovery turn is taken only while the
+RAS queue still offers the line in the lookup register (``a_rcv_turn_line``). It builds every
+line from a free value of two bits and sets the request's source and transaction to zero, so the
+solvers see the upper address bits as constants. Registers without reset still start free.
+
+The proof took 4 minutes 15 seconds on the shared machine, with 3 minutes 45 seconds of processor
+time, nearly all of it in the one induction step. We use bitwuzla because, on earlier versions
+of the harness, yices gave no answer to the induction step within 10 minutes and boolector none
+within 9. abc pdr, tried with two waiters and lines of two values, proved every assertion but
+``a_waiter_behind_holder`` within 13 minutes and had not proved that one nine minutes later. The
+time of bounded runs from reset grew about fivefold per step.
+
+The harness also holds covers of its reach, which ``make formal`` does not run. In cover mode
+(smtbmc, depth 10) a hand-off is reached in step 4, and a full wait queue, a full queue whose
+every waiter is queued behind a flagged slot and a hand-off out of a full queue in step 6.
 
 Tracker progress
 ----------------

@@ -227,9 +227,8 @@ design review leaves a data corruption with a failed agent open.
 - The slice drops SNP and DAT-out credits that the fabric returns in the two cycles after
   `rst_ni` rises, while the reset synchronizer still holds the slice in reset. The interface
   specification lets the fabric return them at any time after reset, and no test does this.
-- Formal limits: the ingress proof (`hazard`) is bounded at 6 cycles after reset, and the
-  tracker progress proof starts at the first wait on an agent, so allocation up to that wait is
-  covered by simulation only (`doc/formal.rst`).
+- Formal limits: the tracker progress proof starts at the first wait on an agent, so allocation
+  up to that wait is covered by simulation only (`doc/formal.rst`).
 - The combinational units check their rules with immediate assertions, which skip unknown values.
   The rule that a written entry never lists its owner as a sharer is checked by the proof only,
   because the commit decision also runs on the stale row of an idle stage.
