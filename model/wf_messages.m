@@ -350,6 +350,23 @@ begin
   endif;
 end;
 
+-- The requester has stopped and takes nothing, so the completion is lost
+-- with it. Dirty data handed to it is gone, so memory is poisoned.
+procedure DropCompletion(a: Agent; l: Line);
+begin
+  if responsesOut[a][l].kind = RO_COMP_UPG
+     | (responsesOut[a][l].kind = RO_COMP & responsesOut[a][l].grant = CS_M) then
+    memory[l].poison := true;
+  endif;
+  undefine dataOut[a][l];
+  dataOut[a][l].valid := false;
+  undefine forwards[a][l];
+  forwards[a][l].valid := false;
+  undefine responsesOut[a][l];
+  responsesOut[a][l].kind := RO_NONE;
+  Retire(l);
+end;
+
 procedure Complete(l: Line);
 var
   requester: Agent;
@@ -364,9 +381,16 @@ begin
     else
       SendMemoryData(requester, l, t.grant, t.ownerLost);
     endif;
-    undefine t;
-    t.phase := PH_ACK;
-    t.requester := requester;
+
+    -- No COMP_ACK wait on an agent in the mask
+    if failedMask[requester] then
+      cover "failed: completion to an agent in the mask starts no wait" true;
+      DropCompletion(requester, l);
+    else
+      undefine t;
+      t.phase := PH_ACK;
+      t.requester := requester;
+    endif;
   end;
 end;
 
@@ -426,8 +450,18 @@ begin
           next.state := FS_S;
           undefine next.owner;
         endif;
-        Reply(r, l, RO_WB_GO);
-        t.phase := PH_WB;
+
+        -- A PUTX taken before its agent entered the mask gets WB_ERR in place
+        -- of WB_GO. The lookup has taken the line from the agent, so memory
+        -- is poisoned.
+        if failedMask[r] then
+          cover "failed: WB_GO to an agent in the mask replaced by WB_ERR" true;
+          memory[l].poison := true;
+          Retire(l);
+        else
+          Reply(r, l, RO_WB_GO);
+          t.phase := PH_WB;
+        endif;
       else
         Reply(r, l, RO_WB_STALE);
         Retire(l);
@@ -989,7 +1023,12 @@ ruleset r: Agent; l: Line; v: Way do
     begin
       c.requestQueued := false;
       ClearEntry(none);
-      if Present(l) then
+
+      -- The WB_ERR is not kept, because an agent in the mask has stopped and
+      -- takes no message.
+      if c.pending = REQ_PUTX & failedMask[r] then
+        cover "failed: PUTX from an agent in the mask refused" true;
+      elsif Present(l) then
         for w: Way do
           if Matches(w, l) then
             if filter[w].state = FS_UNKNOWN then
@@ -1249,19 +1288,8 @@ ruleset a: Agent; l: Line do
       & (dataOut[a][l].valid | responsesOut[a][l].kind = RO_COMP | responsesOut[a][l].kind = RO_COMP_UPG)
     ==>
     begin
-      -- Dirty data handed to a dead requester is gone, so memory is poisoned.
-      if responsesOut[a][l].kind = RO_COMP_UPG
-         | (responsesOut[a][l].kind = RO_COMP & responsesOut[a][l].grant = CS_M) then
-        memory[l].poison := true;
-      endif;
       failedMask[a] := true;
-      undefine dataOut[a][l];
-      dataOut[a][l].valid := false;
-      undefine forwards[a][l];
-      forwards[a][l].valid := false;
-      undefine responsesOut[a][l];
-      responsesOut[a][l].kind := RO_NONE;
-      Retire(l);
+      DropCompletion(a, l);
     end;
 
     rule "home times out writeback data"
