@@ -98,6 +98,24 @@ later snoop. An owner in the mask counts as timed out in every forward, BINV
 and QUERY, and a recovery in which no agent reports M, O or E while the mask is
 not empty writes the line to memory poisoned. Nothing clears the mask.
 
+A PUTX whose requester is in the mask when the home takes it is refused with
+WB_ERR. The filter and the tracker are left alone and no writeback wait
+follows. An entry that lists the failed agent as owner stays, so the next
+reader gets poisoned memory data and a victim is written poisoned by the rules
+above. A PUTX taken before its agent entered the mask is looked up normally,
+but if the agent is in the mask by the time WB_GO would be sent, it gets WB_ERR
+instead and memory is written poisoned, because the lookup has already taken
+the line from the agent. In the model this happens only to a recovered PUTX
+whose agent is timed out on the other line before the replay.
+
+A completion to a requester that is in the mask when the completion is sent
+starts no COMP_ACK wait, and the line is released in the same step. Memory is
+written poisoned when the completion carried ownership, as for a timed-out
+COMP_ACK. A requester that enters the mask after its completion was sent is
+still timed out. A stopped agent sends nothing, so no COMP_ACK arrives for a
+completion that started no wait, and the WB_ERR of a refused PUTX is not kept
+in a channel.
+
 **Data.** Every copy, memory word and data message carries a flag that says
 whether it holds the last store, plus a poison bit. A store sets the flag on
 the storer and clears it everywhere else. This is exact for the property
@@ -153,28 +171,32 @@ raised, decremented and saturated. The lost_ways run has two ways, of which
 both may be LOST, so a LOST way and an allocating way exist side by side and
 one LOST way is rebuilt while the other stays LOST. The crossing run adds
 errors to a PUTX crossing one read, which includes the stale PUTX answering
-QUERY.
+QUERY. The failure run lets one agent stop, and is the only run without a
+fault that reaches the failed-agent rules.
 
 ==============  ==========================================  =====  ==========  ==========  =======
 run             settings                                    depth  states      rules       seconds
 ==============  ==========================================  =====  ==========  ==========  =======
-races           1 way, 2 requests, no errors, no failure    full   3,304,516   17,905,258  195
-recovery        1 way, 1 request, all errors, no failure    full   4,423,681   23,279,686  190
-lost_ways       2 ways, 1 request, tag and parity errors,   full   1,722,542   8,203,243   118
+races           1 way, 2 requests, no errors, no failure    full   3,304,516   17,905,258  307
+recovery        1 way, 1 request, all errors, no failure    full   4,423,681   23,279,686  578
+lost_ways       2 ways, 1 request, tag and parity errors,   full   1,722,542   8,203,243   305
                 two damaged ways, no failure
-crossing        1 way, 1 read and 1 PUTX, all errors, no    28     6,273,445   25,885,405  214
+crossing        1 way, 1 read and 1 PUTX, all errors, no    28     6,490,394   27,152,625  865
                 failure
-failure         1 way, 1 request, all errors, 1 failure     22     9,204,629   28,276,783  199
-stale_answer    crossing with the answer fault              first  51,272      150,517     1
-lost_parity     lost_ways with the lost flag outside the    first  116         195         0
+failure         1 way, 1 request, all errors, 1 failure     22     8,960,653   27,518,525  709
+stale_answer    crossing with the answer fault              first  24,597      67,648      2
+lost_parity     lost_ways with the lost flag outside the    first  104         204         0
                 XOR
-failed_clear    failure, no state errors, software clears   first  43,263      109,999     1
+failed_clear    failure, no state errors, software clears   first  62,937      163,257     3
                 a failed agent
 ==============  ==========================================  =====  ==========  ==========  =======
 
 The races run explores exactly as many states as before the recovery changes
-(3,304,516), so the error-free protocol is unchanged by them. Every run
-without a fault reports no error and reaches the cases it names:
+(3,304,516), so the error-free protocol is unchanged by them. No agent can
+stop in races, recovery, lost_ways and crossing, so the failed-agent rules
+are out of their reach, and the three full runs explore exactly the states
+they did before those rules changed. Every run without a fault reports no
+error and reaches the cases it names:
 
 ==========  ==================================================================
 run         cases reached
@@ -184,23 +206,28 @@ recovery    a LOST way reused, holders placed in a LOST way, a recovered line
 lost_ways   a LOST way reused, holders placed in a LOST way, and holders placed
             in one of two LOST ways
 failure     a recovery that finds no owner while an agent is failed, which
-            poisons the line
+            poisons the line, a PUTX from an agent in the mask refused, a
+            recovered PUTX that gets WB_ERR in place of WB_GO, and a
+            completion to an agent in the mask that starts no wait
 ==========  ==================================================================
 
 Each fault run must fail with its own message and does (see below):
 ``stale_answer`` with "QUERY answers name two owners", ``lost_parity`` with
 "every holder is covered" and ``failed_clear`` with "memory is current unless
-a dirty copy exists". The runs used eight threads on a machine that other jobs
-were also loading, so the times are an upper bound, and leave out the
-compilation of each checker. ``make -C model all``, both models, took
-23 minutes in all, compilation included. The state count of a depth-bounded
-or failing run varies between runs, because the threads reach states in a
-different order.
+a dirty copy exists". The runs used four threads on a machine that other jobs
+loaded well past its eight cores (load average 20 to 47), so the times are an
+upper bound, and leave out the compilation of each checker.
+``make -C model messages`` took 50 minutes in all, compilation included. The
+pipeline model was not rerun, because it has no failed agents and did not change. The state
+count of a depth-bounded or failing run varies between runs, because the
+threads reach states in a different order.
 
-In an earlier run on a more heavily loaded machine, recovery took 359
-seconds, races 242 and failure 210. Depth bounds of 28 and 22
-(30 and 24 before the recovery changes) keep crossing and failure within five
-minutes.
+With eight threads on a lighter load, races took 195 seconds, recovery 190,
+lost_ways 118, crossing 214 and failure 199. Depth bounds of 28 and 22 (30
+and 24 before the recovery changes) keep crossing and failure within five
+minutes there. Under the load above, every run without a fault took longer
+than five minutes. We kept the full runs and the bounds, so the results
+compare with the earlier ones.
 
 What the model leaves out
 -------------------------
@@ -220,7 +247,14 @@ What the model leaves out
   repaired tag error is not modelled.
 - The coarse sharer vector. The sharer set is exact and becomes a superset
   only through silent drops and downgrades.
-- The home tag and epoch, misrouted requests, WB_ERR and AXI errors.
+- The home tag and epoch, misrouted requests and AXI errors. WB_ERR appears
+  only for a PUTX from a failed agent, and the late COMP_ACK and DAT-in beats
+  that the epoch and the failed-agent mask keep out are not modelled.
+- The error DAT of a read from an agent in the mask. The model serves such a
+  read like any other, and its completion then starts no wait.
+- The admission of a PUTX that waits behind a busy line. It stays in REQ and
+  is checked against the mask when it is taken, where the design admits it
+  first and checks the mask again only before WB_GO.
 - The delay of snoop answers in RSP in. The agent's answer and the home's count
   are one step. This is sound because the line stays blocked until every answer
   is in, and an agent that has answered can only drop a clean copy or store to
@@ -418,7 +452,11 @@ specification must state each of them.
 #. The failed-agent mask stops new snoops only, and awaited responses are taken
    (counterexample 2).
 #. A COMP_ACK wait times out like a snoop, and the poison rules of
-   counterexample 1 apply.
+   counterexample 1 apply. A completion to an agent already in the mask starts
+   no wait, and the model applies the same poison rules when it releases the
+   line. The specification instead keeps the agent listed as owner and relies
+   on the failed-owner rules, so the model does not check that those rules
+   alone keep the data safe in these two cases.
 #. The snoop timeout must exceed the longest live answer time. Otherwise an
    owner can forward its data, be timed out before its FWDED arrives, and leave
    the requester with both poisoned DAT out and the forwarded data. A requester
