@@ -177,8 +177,8 @@ fault that reaches the failed-agent rules.
 ==============  ==========================================  =====  ==========  ==========  =======
 run             settings                                    depth  states      rules       seconds
 ==============  ==========================================  =====  ==========  ==========  =======
-races           1 way, 2 requests, no errors, no failure    full   3,304,516   17,905,258  307
-recovery        1 way, 1 request, all errors, no failure    full   4,423,681   23,279,686  578
+races           1 way, 2 requests, no errors, no failure    full   3,304,516   17,905,258  512
+recovery        1 way, 1 request, all errors, no failure    full   4,423,681   23,279,686  419
 lost_ways       2 ways, 1 request, tag and parity errors,   full   1,722,542   8,203,243   305
                 two damaged ways, no failure
 crossing        1 way, 1 read and 1 PUTX, all errors, no    28     6,490,394   27,152,625  865
@@ -217,8 +217,10 @@ Each fault run must fail with its own message and does (see below):
 a dirty copy exists". The runs used four threads on a machine that other jobs
 loaded well past its eight cores (load average 20 to 47), so the times are an
 upper bound, and leave out the compilation of each checker.
-``make -C model messages`` took 50 minutes in all, compilation included. The
-pipeline model was not rerun, because it has no failed agents and did not change. The state
+``make -C model messages`` took 50 minutes in all, compilation included. Races
+and recovery were run again on their own once the last rule was in, and the
+table gives that second run, which found the same counts. The pipeline model
+was not rerun, because it has no failed agents and did not change. The state
 count of a depth-bounded or failing run varies between runs, because the
 threads reach states in a different order.
 
