@@ -494,8 +494,8 @@ Errors, timeouts and recovery
      - Completion
    * - Read-class request with wrong slice bits or a reserved opcode
      - DAT with error, poison and grant I; no COMP_ACK; the filter is not touched
-   * - PUTX with wrong slice bits
-     - WB_ERR; the agent keeps its line
+   * - PUTX with wrong slice bits, or from a failed agent
+     - WB_ERR; the agent keeps its line; the filter is not touched
    * - PUTX whose requester is not the owner
      - WB_STALE
    * - Memory read error, or poison from memory
@@ -513,10 +513,19 @@ completion is bounded in the same way: an agent that does not acknowledge is dec
 tracker or completion-wait entry that waited is released with its epoch advanced. The agent stays
 listed as the owner of any line it was granted, so the failed-owner rules below cover that line.
 
-Failed agents. A read-class request (GETS, GETX, UPG) from a failed agent gets the error completion
-of a misrouted read (DAT with error, poison and grant I) and is logged as a REQ error, because the
-agent is no longer covered by the snoops of other requests. A PUTX from a failed agent is served
-normally, so a listed owner that is still alive saves its dirty data.
+Failed agents. A request from a failed agent is refused, because the agent is no longer covered by
+the snoops of other requests. A read-class request (GETS, GETX, UPG) gets the error completion of a
+misrouted read (DAT with error, poison and grant I), and a PUTX gets WB_ERR as for wrong slice bits.
+Both are logged as REQ errors with the failed-requester bit of the syndrome set. The mask is checked
+when ingress admits the request from its class FIFO. A refused PUTX leaves the filter untouched and
+no WB_GO or writeback wait follows, so the line keeps its entry, and where the failed agent is the
+listed owner the failed-owner rules below apply (a later reader gets memory data marked poisoned, a
+victim is written poisoned).
+
+A PUTX admitted before its agent failed, for example one that waited behind another request to its
+line, is looked up normally. If its agent is in the failed-agent mask when its WB_GO would be sent,
+it gets WB_ERR instead and no writeback wait starts. The lookup has already taken the line from the
+agent, so the line is written to memory marked poisoned, and nothing is logged.
 
 Failed owners. An agent already failed when a request is looked up counts as timed out wherever it
 is the owner, and is sent nothing:
@@ -557,42 +566,50 @@ checked here either.
 COMP_ACK waits. A tracker or completion-wait entry waits for a COMP_ACK after a DAT without error, a
 COMP or a COMP_UPG. The wait and its timer start when the COMP or COMP_UPG flit, or the second DAT
 beat, has left the home, so DAT-out credits that the fabric holds back never count against the
-requester. The wait ends when the first COMP_ACK is accepted or when its timer expires, never both.
-A COMP_ACK is checked one cycle after it arrives on RSP in. One checked before the expiry ends the
-wait, and the expiry is not served. From the cycle of the expiry on, a COMP_ACK for that wait is
-dropped and logged, and the expiry is served when the timeout service reaches it (one expired wait
-per cycle): the timeout is logged, the agent is declared failed, the entry's epoch advances and the
-line is released.
+requester. If the requester is in the failed-agent mask in that cycle, no wait starts. The tracker
+or completion-wait entry is then released at once, with no timeout and no log, and its epoch does
+not advance, because the index waits for nothing until its next allocation advances it. A COMP_ACK
+that the agent still sends is dropped and logged as RSP_DROP. The wait ends when the first COMP_ACK
+is accepted or when its timer expires, never both. A COMP_ACK is checked one cycle after it arrives
+on RSP in. One checked before the expiry ends the wait, and the expiry is not served. From the cycle
+of the expiry on, a COMP_ACK for that wait is dropped and logged, and the expiry is served when the
+timeout service reaches it (one expired wait per cycle): the timeout is logged, the agent is
+declared failed, the entry's epoch advances and the line is released.
 
 Only the wait that expired is released. Other trackers and completion-wait entries that wait for a
 COMP_ACK of the same agent keep their epochs and still accept its COMP_ACK, and each that gets none
-expires on its own timer and logs its own timeout. A request of the agent that already had a
-tracker when the agent failed is completed normally, and its DAT, COMP or COMP_UPG needs a COMP_ACK
-under the same bound. A read-class request from an agent that has already failed gets the error DAT
-instead, which needs no COMP_ACK. The error DAT of a misrouted or refused read carries the htag of
-the tracker allocated for the request, with the epoch that the allocation gave it. No wait follows
-it, so a COMP_ACK returned for it is dropped.
+expires on its own timer and logs its own timeout. A request of the agent that already had a tracker
+when the agent failed is completed normally, but its DAT, COMP or COMP_UPG starts no wait. A
+read-class request from an agent that has already failed gets the error DAT instead, which needs no
+COMP_ACK. The error DAT of a misrouted or refused read carries the htag of the tracker allocated for
+the request, with the epoch that the allocation gave it. No wait follows it, so a COMP_ACK returned
+for it is dropped.
 
-The four checks cannot tell a COMP_ACK apart from a late one with the same htag. A COMP_ACK held in
-the fabric past the expiry of its wait, or a second COMP_ACK from a faulty agent, passes them if
-its index has since moved on by four epoch steps (three allocations after an expiry) and waits
-again for a COMP_ACK of the same agent. It then ends that newer wait early, and the agent's own
-COMP_ACK for it is dropped later. Only a wait of the agent that sent it can end this way. For a
-correct agent the COMP_ACK can only be late, and the agent was then declared failed at the expiry.
-This is harmless to the other agents, because a failed agent is left out of every snoop and counts
-as timed out wherever it is the owner, so a later request on the line gets memory data, marked
-poisoned where the failed agent may have held it dirty. A faulty agent that repeats a COMP_ACK is
-not protected against, as it could equally acknowledge a completion early.
+DAT-in beats. A DAT-in beat is accepted only while its tracker waits for writeback data, with the
+current epoch of that tracker, and only from the agent that the tracker waits for. A PUTX tracker
+waits for its requester from the cycle after its WB_GO was sent. A back-invalidation tracker waits
+for the victim's owner, unless the owner had failed when the tracker was allocated, from its
+allocation until the owner answers ACK or counts as timed out without an answer. Either wait ends
+when both beats are in or when it expires. Any other beat is dropped and logged as a DAT_DROP error.
 
-DAT-in beats. A DAT-in beat is accepted only while its tracker holds a writeback reservation, with
-the current epoch of that tracker, and only from the agent that the tracker waits for (the PUTX
-requester after WB_GO, or the victim's owner after BINV_DATA). The reservation is made before the
-WB_GO or BINV leaves and ends when both beats are in, when the wait expires or when the BINV
-needs no data. Any other beat is dropped and logged
-as a DAT_DROP error. Because the epoch advances when a writeback-data wait expires, a late beat is
-dropped when its tracker is reused at once. It is taken as the data of another line only if it
-stays in the fabric until the tracker has been allocated three more times and waits again for
-writeback data from the same agent, which has failed at the expiry but whose PUTX is still served.
+A beat is checked one cycle after it arrives on DAT in, and its acceptance and the expiry of its
+wait exclude each other, as for COMP_ACK. A beat checked before the expiry cycle is taken. A beat
+checked in the expiry cycle or later is dropped and logged, and the expiry is served as above: the
+timeout is logged, the agent is declared failed, the line is written to memory marked poisoned and
+the epoch advances. When the first beat was taken before the expiry and the second is dropped, the
+poisoned write discards the first. When both beats were taken, the wait ends and nothing expires.
+
+Late flits. A COMP_ACK or DAT-in beat held in the fabric past the expiry of its wait can match only
+a wait at its own home index, of the agent that sent it. The expiry that left it late declared that
+agent failed, and the failed-agent mask shows the agent two cycles after the expiry is served, no
+later than the released index can be allocated again. The same holds for the beats of a BINV owner
+that timed out: a snoop timeout sets all the agents it declares failed in the mask at once, two
+cycles after it is found, although their timeout errors are logged one per cycle. Every later wait
+at that index therefore belongs to an allocation (a tracker or a completion-wait entry) made after
+the agent failed, and none of them starts a wait on a failed agent. The late flit is dropped and
+logged whatever the epoch width and the fabric delay. A faulty agent that sends a second COMP_ACK
+while it has not failed is not protected against, as it could equally acknowledge a completion
+early.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The
