@@ -314,8 +314,9 @@ module wf_req_ingress
       for (int unsigned w = 0; w < WaitDepth; w++) begin
         wq_hit[c][w] = wq_valid[w] && line_local(wq_req[w].addr) == lookup_line[c];
       end
-      // A read from a failed agent is refused, because no snoop of another request covers it.
-      head_failed[c] = failed_mask_i[head[c].src] && head[c].op < REQ_PUTX;
+      // A request from a failed agent is refused, because no snoop of another request covers
+      // it, and a PUTX so that no writeback wait starts on the agent.
+      head_failed[c] = failed_mask_i[head[c].src];
       head_bad[c] = line_slice(head[c].addr) != slice_id_i || head[c].op > REQ_PUTX ||
           head_failed[c];
       head_held[c] = (|cam_match[c]) || (|wq_hit[c]);
@@ -684,9 +685,7 @@ module wf_req_ingress
       alloc_valid_o && (alloc_kind_o == ALLOC_NEW || alloc_kind_o == ALLOC_ERROR) && alloc_trk_o >= trk_t'(NumGenTrk))
   `WF_ASSERT_NEVER(a_rcv_uses_rcv,
                    alloc_valid_o && alloc_kind_o == ALLOC_RCV && alloc_trk_o < trk_t'(RcvTrkBase))
-  `WF_ASSERT_NEVER(
-      a_failed_read_admitted,
-      (admit_new || admit_held) && failed_mask_i[admit_req.src] && admit_req.op < REQ_PUTX)
+  `WF_ASSERT_NEVER(a_failed_admitted, (admit_new || admit_held) && failed_mask_i[admit_req.src])
   `WF_ASSERT_NEVER(a_rcv_turn_admit, rcv_turn_q && fifo_pop != '0)
   `WF_ASSERT_NEVER(a_push_class, wq_push && push_class != class_gnt)
   `WF_ASSERT_NEVER(a_rcv_lookup,
