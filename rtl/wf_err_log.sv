@@ -13,8 +13,7 @@ module wf_err_log
   // EVENTS
   input logic     [   NumSources-1:0] evt_valid_i,
   input err_evt_t [   NumSources-1:0] evt_i,
-  input logic                         agent_fail_valid_i,
-  input agent_t                       agent_fail_i,
+  input agent_mask_t                  agent_fail_i,          // declared by a snoop timeout
   input logic                         timeout_fail_valid_i,
   input agent_t                       timeout_fail_i,
   input logic     [NumErrClasses-1:0] lost_i,                // classes lost before capture
@@ -141,10 +140,7 @@ module wf_err_log
   agent_mask_t failed_set;
 
   always_comb begin
-    failed_set = '0;
-    if (agent_fail_valid_i) begin
-      failed_set[agent_fail_i] = 1'b1;
-    end
+    failed_set = agent_fail_i;
     if (timeout_fail_valid_i) begin
       failed_set[timeout_fail_i] = 1'b1;
     end

@@ -168,8 +168,7 @@ module wf_home_node
   agent_t                                qry_owner;
   logic                                  qry_owner_dirty;
   logic          [15:0]                  snoop_timeout_cycles;
-  logic                                  agent_fail_valid;
-  agent_t                                agent_fail;
+  agent_mask_t                           agent_fail;
   logic                                  snoop_err_valid;
   err_evt_t                              snoop_err;
 
@@ -410,7 +409,6 @@ module wf_home_node
     .qry_owner_valid_o (qry_owner_valid),
     .qry_owner_o       (qry_owner),
     .qry_owner_dirty_o (qry_owner_dirty),
-    .agent_fail_valid_o(agent_fail_valid),
     .agent_fail_o      (agent_fail),
     .err_valid_o       (snoop_err_valid),
     .err_o             (snoop_err),
@@ -516,7 +514,6 @@ module wf_home_node
     .sf_write_i             (sf_write),
     .snoop_timeout_cycles_o (snoop_timeout_cycles),
     .failed_mask_o          (failed_mask),
-    .agent_fail_valid_i     (agent_fail_valid),
     .agent_fail_i           (agent_fail),
     .pipe_err_valid_i       (pipe_err_valid),
     .pipe_err_i             (pipe_err),

@@ -41,8 +41,7 @@ module wf_ras
   // CONFIGURATION AND FAILED AGENTS
   output logic        [15:0] snoop_timeout_cycles_o,
   output agent_mask_t        failed_mask_o,
-  input  logic               agent_fail_valid_i,
-  input  agent_t             agent_fail_i,
+  input  agent_mask_t        agent_fail_i,
 
   // ERROR EVENTS
   input logic                         pipe_err_valid_i,
@@ -145,7 +144,6 @@ module wf_ras
     .rst_ni              (rst_ni),
     .evt_valid_i         (evt_valid),
     .evt_i               (evt),
-    .agent_fail_valid_i  (agent_fail_valid_i),
     .agent_fail_i        (agent_fail_i),
     .timeout_fail_valid_i(timeout_fail_valid),
     .timeout_fail_i      (trk_err_i.agent),
@@ -371,7 +369,8 @@ module wf_ras
   `WF_ASSERT(DbgResultExpected_A, dbg_valid_i |-> dbg_issued_q)
   `WF_ASSERT(DbgStartWhenIdle_A, dbg_start |-> !dbg_busy_q)
   `WF_ASSERT(IrqFollowsStatus_A, irq_o == $past(|(status & irq_enable)))
-  `WF_ASSERT(FailedMaskCoversFailure_A, agent_fail_valid_i |=> failed_mask_o[$past(agent_fail_i)])
+  `WF_ASSERT(FailedMaskCoversFailure_A,
+             agent_fail_i != '0 |=> (failed_mask_o & $past(agent_fail_i)) == $past(agent_fail_i))
   `WF_ASSERT_KNOWN(MaintReadyKnown_A, maint_ready_i)
   `WF_ASSERT_KNOWN(DbgValidKnown_A, dbg_valid_i)
   `WF_ASSERT_KNOWN(InitDoneKnown_A, init_done_i)

@@ -53,11 +53,10 @@ module wf_snoop_unit
     output logic        qry_owner_dirty_o,
 
     // FAILURES AND ERRORS
-    output logic                         agent_fail_valid_o,
-    output agent_t                       agent_fail_o,
-    output logic                         err_valid_o,
-    output err_evt_t                     err_o,
-    output logic     [NumErrClasses-1:0] err_lost_o
+    output agent_mask_t                     agent_fail_o,
+    output logic                            err_valid_o,
+    output err_evt_t                        err_o,
+    output logic        [NumErrClasses-1:0] err_lost_o
 );
 
   // LOCAL SIZES
@@ -246,19 +245,18 @@ module wf_snoop_unit
   trk_mask_t                 timeout_d;
 
   wf_snp_timeout u_timeout (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .slice_id_i        (slice_id_i),
-      .expired_i         (expired),
-      .pending_i         (pending_q),
-      .addr_i            (addr_q),
-      .failed_mask_i     (failed_mask_i),
-      .timeout_o         (timeout_d),
-      .agent_fail_valid_o(agent_fail_valid_o),
-      .agent_fail_o      (agent_fail_o),
-      .err_valid_o       (timeout_err_valid),
-      .err_ready_i       (err_src_ready[ErrTimeout]),
-      .err_o             (timeout_err)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .slice_id_i   (slice_id_i),
+      .expired_i    (expired),
+      .pending_i    (pending_q),
+      .addr_i       (addr_q),
+      .failed_mask_i(failed_mask_i),
+      .timeout_o    (timeout_d),
+      .agent_fail_o (agent_fail_o),
+      .err_valid_o  (timeout_err_valid),
+      .err_ready_i  (err_src_ready[ErrTimeout]),
+      .err_o        (timeout_err)
   );
 
   // TRACKER UPDATE

@@ -18,16 +18,16 @@ module wf_snp_timeout
     output trk_mask_t                timeout_o,
 
     // FAILURES AND ERRORS
-    output logic     agent_fail_valid_o,
-    output agent_t   agent_fail_o,
-    output logic     err_valid_o,
-    input  logic     err_ready_i,
-    output err_evt_t err_o
+    output agent_mask_t agent_fail_o,
+    output logic        err_valid_o,
+    input  logic        err_ready_i,
+    output err_evt_t    err_o
 );
 
   // TIMEOUT WALK
-  // One expired tracker at a time: its pending agents are copied and cleared, then declared
-  // failed one per cycle. The tracker is taken and read through its one-hot mask, and only the
+  // One expired tracker at a time: its pending agents are copied and cleared, set in the failed
+  // mask together, then logged one per cycle. The mask must show them before the tracker can
+  // be released, because a late BINV beat of the owner would otherwise meet a new wait. The tracker is taken and read through its one-hot mask, and only the
   // error index is encoded.
   agent_mask_t exp_mask_q;
   trk_t        exp_trk_q;
@@ -62,12 +62,10 @@ module wf_snp_timeout
       exp_mask_q <= '0;
       exp_trk_q <= '0;
       exp_addr_q <= '0;
-      agent_fail_valid_o <= 1'b0;
       agent_fail_o <= '0;
     end else begin
-      agent_fail_valid_o <= exp_step;
+      agent_fail_o <= exp_start ? exp_pending & ~failed_mask_i : '0;
       if (exp_step) begin
-        agent_fail_o <= exp_agent;
         exp_mask_q[exp_agent] <= 1'b0;
       end
       if (exp_start) begin
@@ -94,6 +92,6 @@ module wf_snp_timeout
   // ASSERTIONS
   `WF_ASSERT_NEVER(TimeoutNotOneHot_A, !$onehot0(timeout_d))
   `WF_ASSERT_NEVER(TimeoutNotExpired_A, (timeout_d & ~expired_i) != '0)
-  `WF_ASSERT_KNOWN(AgentFailValidKnown_A, agent_fail_valid_o)
+  `WF_ASSERT_KNOWN(AgentFailKnown_A, agent_fail_o)
 
 endmodule

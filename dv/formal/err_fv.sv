@@ -9,8 +9,7 @@ module wf_err_fv
     input err_evt_t [              1:0][2:0] src_err_i,
     input logic     [              2:0]      evt_valid_i,         // sources without a merge
     input err_evt_t [              2:0]      evt_i,
-    input logic                              agent_fail_valid_i,
-    input agent_t                            agent_fail_i,
+    input agent_mask_t                       agent_fail_i,
     input logic                              lost_clear_i,
     input logic     [NumErrClasses-1:0]      status_clear_i,
     input logic     [NumErrClasses-1:0]      overflow_clear_i,
@@ -90,7 +89,6 @@ module wf_err_fv
       .rst_ni              (rst_ni),
       .evt_valid_i         ({evt_valid_i[2], merged_valid[1], merged_valid[0], evt_valid_i[1:0]}),
       .evt_i               ({evt_i[2], merged[1], merged[0], evt_i[1:0]}),
-      .agent_fail_valid_i  (agent_fail_valid_i),
       .agent_fail_i        (agent_fail_i),
       .timeout_fail_valid_i(evt_valid_i[2] && evt_i[2].cls == ERR_TIMEOUT),
       .timeout_fail_i      (evt_i[2].agent),
