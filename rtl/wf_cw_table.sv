@@ -10,6 +10,7 @@ module wf_cw_table
     // allocation, up to two per cycle
     input  logic        [      1:0]          alloc_valid_i,
     input  logic        [      1:0][CwW-1:0] alloc_cw_i,
+    input  logic                             rsp_failed_i,     // port 0 goes to a failed agent
     // agent and line of the entries allocated last cycle
     input  logic        [      1:0]          fill_valid_i,
     input  logic        [      1:0][CwW-1:0] fill_cw_i,
@@ -18,6 +19,7 @@ module wf_cw_table
     // tracker of the DAT allocated on port 1, and the trackers whose last beat left
     input  trk_t                             dout_trk_i,
     input  trk_mask_t                        dout_done_i,
+    input  logic                             dout_failed_i,
     // acknowledge and release
     input  logic        [NumCw-1:0]          comp_ack_i,
     input  logic        [NumCw-1:0]          holder_waiter_i,
@@ -58,6 +60,17 @@ module wf_cw_table
   agent_t [NumCw-1:0] agent_q;
   local_addr_t [NumCw-1:0] addr_q;
   logic [NumCw-1:0] alloc_hit;
+  logic [NumCw-1:0] filling;  // agent and line written this cycle
+  logic [NumCw-1:0] skip;  // the wait would start on a failed agent
+  logic rsp_failed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_failed_q <= 1'b0;
+    end else begin
+      rsp_failed_q <= rsp_failed_i;
+    end
+  end
 
   always_comb begin
     for (int unsigned c = 0; c < NumCw; c++) begin
@@ -65,6 +78,13 @@ module wf_cw_table
           (alloc_valid_i[1] && alloc_cw_i[1] == CwW'(c));
 
       waiting[c] = state_q[c] == CW_WAIT && !dat_q[c];
+      filling[c] = (fill_valid_i[0] && fill_cw_i[0] == CwW'(c)) ||
+          (fill_valid_i[1] && fill_cw_i[1] == CwW'(c));
+
+      // A COMP to a failed agent is released at its fill, because the line moves into the hazard
+      // CAM only then. A DAT is released when its last beat leaves.
+      skip[c] = (fill_valid_i[0] && fill_cw_i[0] == CwW'(c) && rsp_failed_q) ||
+          (dat_q[c] && dout_done_i[dat_trk_q[c]] && dout_failed_i);
 
       free_o[c] = state_q[c] == CW_FREE;
       rel_fast_o[c] = state_q[c] == CW_RELEASE && !holder_waiter_i[c] && !rel_sel_q[c];
@@ -73,14 +93,16 @@ module wf_cw_table
       svc_req_o[c] = waiting[c] && age_q[c] == AgeExpire && !comp_ack_i[c];
 
       // The wait closes at expiry and on the first COMP_ACK taken, so a COMP_ACK checked in
-      // either cycle is dropped and never meets the timeout service of its own wait.
-      ack_wait_o[c] = waiting[c] && age_q[c] != AgeExpire && !comp_ack_i[c];
+      // either cycle is dropped and never meets the timeout service of its own wait. In the fill
+      // cycle the entry still holds the agent of its last wait, so no COMP_ACK is taken then.
+      ack_wait_o[c] = waiting[c] && age_q[c] != AgeExpire && !comp_ack_i[c] && !filling[c] &&
+          !skip[c];
 
       state_d[c] = state_q[c];
       rel_sel_d[c] = rel_sel_q[c] || rel_load_i[c];
       unique case (state_q[c])
         CW_WAIT: begin
-          if (comp_ack_i[c] || svc_load_i[c]) begin
+          if (comp_ack_i[c] || svc_load_i[c] || skip[c]) begin
             state_d[c] = CW_RELEASE;
           end
         end
@@ -152,6 +174,7 @@ module wf_cw_table
     `WF_ASSERT_NEVER(a_ack_unexpected, comp_ack_i[c] && !waiting[c])
     `WF_ASSERT_NEVER(a_ack_and_expiry, comp_ack_i[c] && svc_load_i[c])
     `WF_ASSERT_NEVER(a_expiry_before_dat, svc_req_o[c] && dat_q[c])
+    `WF_ASSERT_NEVER(a_skip_and_expiry, skip[c] && (svc_req_o[c] || svc_load_i[c]))
   end
 
 endmodule

@@ -194,6 +194,8 @@ module wf_home_node
   trk_t                                  wb_poison_trk;
   trk_mask_t                             wb_data;
   trk_mask_t                             wb_clean;
+  trk_mask_t                             din_open;
+  trk_mask_t                             wait_expired;
   logic                                  mem_err_valid;
   err_evt_t                              mem_err;
   logic                                  trk_err_valid;
@@ -320,6 +322,7 @@ module wf_home_node
     .dout_job_o        (dout_job),
     .dout_ready_i      (dout_ready),
     .dout_done_i       (dout_done),
+    .dout_agent_i      (dat_out_o.dest),
     .wb_rsv_valid_o    (wb_rsv_valid),
     .wb_rsv_trk_o      (wb_rsv_trk),
     .wb_rsv_addr_o     (wb_rsv_addr),
@@ -330,6 +333,8 @@ module wf_home_node
     .wb_poison_trk_o   (wb_poison_trk),
     .wb_data_i         (wb_data),
     .wb_clean_i        (wb_clean),
+    .din_open_o        (din_open),
+    .wait_expired_o    (wait_expired),
     .failed_mask_i     (failed_mask),
     .timeout_cycles_i  (snoop_timeout_cycles),
     .rsp_out_valid_o   (rsp_out_valid_o),
@@ -450,6 +455,8 @@ module wf_home_node
     .wb_poison_trk_i   (wb_poison_trk),
     .wb_data_o         (wb_data),
     .wb_clean_o        (wb_clean),
+    .din_open_i        (din_open),
+    .wait_expired_i    (wait_expired),
     .m_axi_arvalid_o   (m_axi_arvalid_o),
     .m_axi_arready_i   (m_axi_arready_i),
     .m_axi_arid_o      (m_axi_arid_o),

@@ -48,6 +48,8 @@ module wf_mem_path
     input  trk_t        wb_poison_trk_i,
     output trk_mask_t   wb_data_o,
     output trk_mask_t   wb_clean_o,
+    input  trk_mask_t   din_open_i,
+    input  trk_mask_t   wait_expired_i,
 
     // AXI4 MASTER
     output logic                 m_axi_arvalid_o,
@@ -224,6 +226,8 @@ module wf_mem_path
       .wb_poison_trk_i  (wb_poison_trk_i),
       .wb_data_o        (wb_data_o),
       .wb_clean_o       (wb_clean_o),
+      .din_open_i       (din_open_i),
+      .wait_expired_i   (wait_expired_i),
       .ar_addr_i        (ar_addr_i),
       .ar_block_o       (ar_block),
       .wbuf_we_o        (wbuf_we),

@@ -76,6 +76,7 @@ module wf_tracker_table
     output dout_job_t                                  dout_job_o,
     input  logic                                       dout_ready_i,
     input  trk_mask_t                                  dout_done_i,
+    input  agent_t                                     dout_agent_i,       // of the beat leaving
     output logic                                       wb_rsv_valid_o,
     output trk_t                                       wb_rsv_trk_o,
     output local_addr_t                                wb_rsv_addr_o,
@@ -86,6 +87,8 @@ module wf_tracker_table
     output trk_t                                       wb_poison_trk_o,
     input  trk_mask_t                                  wb_data_i,
     input  trk_mask_t                                  wb_clean_i,
+    output trk_mask_t                                  din_open_o,
+    output trk_mask_t                                  wait_expired_o,
     // RAS
     input  agent_mask_t                                failed_mask_i,
     input  logic          [          15:0]             timeout_cycles_i,
@@ -176,6 +179,9 @@ module wf_tracker_table
   logic tick;
   logic timeout_en;
   logic failed_any;
+  logic rsp_failed;
+  logic dout_failed;
+  logic binv_lapse;
 
   assign alloc_hit = alloc_valid_i ? alloc_slot : '0;
   assign issue_hit = trk_decode(issue_valid_i, issue_trk_i);
@@ -186,6 +192,8 @@ module wf_tracker_table
   ) == res_i.binv_addr;
   assign binv_race = |race_match;
   assign failed_any = |failed_mask_i;
+  assign dout_failed = failed_mask_i[dout_agent_i];
+  assign binv_lapse = failed_mask_i[res_i.binv_owner];
 
   // LATE VICTIM RACE
   // An allocation that takes the victim line committed in the same cycle is caught one cycle
@@ -224,6 +232,7 @@ module wf_tracker_table
         .res_valid_i    (res_valid_i),
         .res_i          (res_i),
         .binv_race_i    (binv_race),
+        .binv_lapse_i   (binv_lapse),
         .direct_fire_i  (direct_fire),
         .binv_busy_i    (busy_binv),
         .set_hit_i      (set_hit[t]),
@@ -240,11 +249,13 @@ module wf_tracker_table
         .comp_ack_i     (comp_ack_i[t]),
         .wb_data_i      (wb_data_i[t]),
         .dout_done_i    (dout_done_i[t]),
+        .dout_failed_i  (dout_failed),
         .ar_fire_i      (ar_fire_vec[t]),
         .dout_load_i    (dout_load[t]),
         .dout_cw_i      (dout_take_cw),
         .rsp_load_i     (rsp_load[t]),
         .rsp_cw_i       (rsp_take_cw),
+        .rsp_failed_i   (rsp_failed),
         .rsv_load_i     (rsv_load[t]),
         .rsv_fire_i     (rsv_fire[t]),
         .cancel_load_i  (cancel_load[t]),
@@ -263,6 +274,8 @@ module wf_tracker_table
         .binv_need_o    (binv_need[t]),
         .wait_binv_o    (wait_binv[t]),
         .ack_wait_o     (ack_wait[t]),
+        .din_open_o     (din_open_o[t]),
+        .expired_o      (wait_expired_o[t]),
         .parked_o       (parked[t]),
         .race_match_o   (race_match[t]),
         .snp_hold_o     (entry_hold[t]),
@@ -315,12 +328,14 @@ module wf_tracker_table
       .rst_ni         (rst_ni),
       .alloc_valid_i  (cw_alloc),
       .alloc_cw_i     (cw_alloc_idx),
+      .rsp_failed_i   (rsp_failed),
       .fill_valid_i   (cw_fill),
       .fill_cw_i      (cw_fill_idx),
       .fill_agent_i   (cw_fill_agent),
       .fill_addr_i    (cw_fill_addr),
       .dout_trk_i     (move_trk_o[1]),
       .dout_done_i    (dout_done_i),
+      .dout_failed_i  (dout_failed),
       .comp_ack_i     (comp_ack_i[NumHomeIdx-1:NumTrk]),
       .holder_waiter_i(holder_waiter_i[NumHomeIdx-1:NumTrk]),
       .rel_load_i     (rel_load[NumHomeIdx-1:NumTrk]),
@@ -534,8 +549,10 @@ module wf_tracker_table
       .addr_i         (addr),
       .epoch_i        (epochs),
       .cw_free_i      (cw_free),
+      .failed_mask_i  (failed_mask_i),
       .rsp_load_o     (rsp_load),
       .rsp_take_cw_o  (rsp_take_cw),
+      .rsp_failed_o   (rsp_failed),
       .dout_load_o    (dout_load),
       .dout_take_cw_o (dout_take_cw),
       .rsp_out_valid_o(rsp_out_valid_o),
@@ -621,6 +638,47 @@ module wf_tracker_table
   `WF_ASSERT_NEVER(a_rcv_no_rsp, (rsp_load & RcvMask) != '0)
   `WF_ASSERT_NEVER(a_rcv_no_dout, (dout_load & RcvMask) != '0)
   `WF_ASSERT_NEVER(a_issue_before_init, issue_valid_i && !init_done_i)
+
+  // LATE FLIT FENCE
+  // An index whose wait expired is allocated again only once the failed mask shows the agent of
+  // that wait, so ingress and the next wait start on it both see the agent failed.
+`ifndef SYNTHESIS
+  logic   [NumHomeIdx-1:0] lapsed_q;
+  agent_t [NumHomeIdx-1:0] lapsed_agent_q;
+  logic   [NumHomeIdx-1:0] idx_alloc;
+  logic   [NumHomeIdx-1:0] idx_lapse;
+
+  always_comb begin
+    idx_alloc = {{NumCw{1'b0}}, alloc_hit | res_binv_dec};
+    for (int unsigned k = 0; k < 2; k++) begin
+      if (cw_alloc[k]) begin
+        idx_alloc[NumTrk+int'(cw_alloc_idx[k])] = 1'b1;
+      end
+    end
+    idx_lapse = svc_load & {{NumCw{1'b1}}, svc_err};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lapsed_q <= '0;
+    end else begin
+      lapsed_q <= lapsed_q | idx_lapse;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < NumHomeIdx; i++) begin
+      if (idx_lapse[i]) begin
+        lapsed_agent_q[i] <= agents_o[i];
+      end
+    end
+  end
+
+  for (genvar i = 0; i < NumHomeIdx; i++) begin : g_fence_check
+    `WF_ASSERT_NEVER(a_reuse_before_fail,
+                     idx_alloc[i] && lapsed_q[i] && !failed_mask_i[lapsed_agent_q[i]])
+  end
+`endif
 
   // Inputs that the table does not use: the CAM keeps way and way-valid, and the memory path
   // handles clean writebacks.

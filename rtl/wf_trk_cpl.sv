@@ -19,8 +19,10 @@ module wf_trk_cpl
     input  local_addr_t   [    NumTrk-1:0]             addr_i,
     input  logic          [NumHomeIdx-1:0][EpochW-1:0] epoch_i,
     input  logic          [     NumCw-1:0]             cw_free_i,
+    input  agent_mask_t                                failed_mask_i,
     output trk_mask_t                                  rsp_load_o,
     output logic                                       rsp_take_cw_o,
+    output logic                                       rsp_failed_o,
     output trk_mask_t                                  dout_load_o,
     output logic                                       dout_take_cw_o,
     output logic                                       rsp_out_valid_o,
@@ -144,9 +146,12 @@ module wf_trk_cpl
   assign rsp_load_o = rsp_gnt;
   assign rsp_take_cw_o = rsp_arb_valid && rsp_cw && cw_any;
 
+  // A message to a failed agent starts no wait, so its WB_GO goes out as WB_ERR.
+  assign rsp_failed_o = failed_mask_i[rsp_agent];
+
   always_comb begin
     rsp_d       = '0;
-    rsp_d.op    = rsp_op;
+    rsp_d.op    = (rsp_op == RSPO_WB_GO && rsp_failed_o) ? RSPO_WB_ERR : rsp_op;
     rsp_d.dest  = rsp_agent;
     rsp_d.txn   = rsp_txn;
     rsp_d.grant = rsp_cw ? rsp_grant : GRANT_I;

@@ -25,6 +25,7 @@ module wf_trk_entry
     input  sf_result_t  res_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        binv_race_i,      // the victim line still has an uncommitted holder
+    input  logic        binv_lapse_i,     // the victim's owner on res_i has failed
     input  logic        direct_fire_i,    // the direct read from res_i was accepted
     input  trk_mask_t   binv_busy_i,
     input  logic        set_hit_i,        // a holder of this set released last cycle
@@ -43,12 +44,14 @@ module wf_trk_entry
     input  logic        comp_ack_i,
     input  logic        wb_data_i,
     input  logic        dout_done_i,
+    input  logic        dout_failed_i,    // the agent of the DAT whose last beat left has failed
     // grants from the table arbiters
     input  logic        ar_fire_i,
     input  logic        dout_load_i,
     input  logic        dout_cw_i,
     input  logic        rsp_load_i,
     input  logic        rsp_cw_i,
+    input  logic        rsp_failed_i,     // the agent of the granted message has failed
     input  logic        rsv_load_i,
     input  logic        rsv_fire_i,
     input  logic        cancel_load_i,
@@ -70,6 +73,8 @@ module wf_trk_entry
     output logic        binv_need_o,
     output logic        wait_binv_o,
     output logic        ack_wait_o,
+    output logic        din_open_o,
+    output logic        expired_o,
     output logic        parked_o,
     output logic        race_match_o,
     output logic        snp_hold_o,
@@ -151,6 +156,7 @@ module wf_trk_entry
   logic rebuild_q, rebuild_d;
   logic qry_q, qry_d;
   logic rel_sel_q, rel_sel_d;
+  logic refused_q, refused_d;  // WB_GO went out as WB_ERR
 
   // DECODE
   logic res_hit;
@@ -206,6 +212,7 @@ module wf_trk_entry
       .poison_i      (poison_q),
       .rsv_i         (rsv_q),
       .rsv_sel_i     (rsv_sel_q),
+      .refused_i     (refused_q),
       .snp_to_seen_i (snp_to_seen),
       .fresh_i       (fresh),
       .snp_done_i    (snp_done_i),
@@ -235,7 +242,8 @@ module wf_trk_entry
       .svc_req_o     (svc_req_o),
       .svc_poison_o  (svc_poison_o),
       .svc_err_o     (svc_err_o),
-      .expired_o     (expired)
+      .expired_o     (expired),
+      .din_open_o    (din_open_o)
   );
 
   // RELEASE AND STATUS
@@ -252,6 +260,7 @@ module wf_trk_entry
   // The wait closes at expiry and on the first COMP_ACK taken, so a COMP_ACK checked in either
   // cycle is dropped and never meets the timeout service of its own wait.
   assign ack_wait_o = phase_q == PH_WAIT_ACK && !expired && !comp_ack_i;
+  assign expired_o = expired;
   assign parked_o = parked_q;
   assign rpl_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && !rebuild_q && !late_race_i;
   assign rebuild_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && rebuild_q;
@@ -296,6 +305,7 @@ module wf_trk_entry
     rebuild_d    = rebuild_q;
     qry_d        = qry_q || qry_load_i;
     rel_sel_d    = rel_sel_q || rel_load_i;
+    refused_d    = refused_q || (rsp_load_i && rsp_op_o == RSPO_WB_GO && rsp_failed_i);
     fresh        = 1'b0;
 
     unique case (phase_q)
@@ -425,11 +435,12 @@ module wf_trk_entry
             if (rsp_op_o == RSPO_WB_STALE) begin
               phase_d = PH_RELEASE;
             end else if (rsp_cw_o) begin
-              phase_d = rsp_cw_i ? PH_IDLE : PH_WAIT_ACK;
+              phase_d = rsp_cw_i ? PH_IDLE : rsp_failed_i ? PH_RELEASE : PH_WAIT_ACK;
             end
           end
+          // No COMP_ACK wait starts on an agent that has failed
           if (dout_done_i && sent_q) begin
-            phase_d = cw_q ? PH_IDLE : ack_seen ? PH_RELEASE : PH_WAIT_ACK;
+            phase_d = cw_q ? PH_IDLE : (ack_seen || dout_failed_i) ? PH_RELEASE : PH_WAIT_ACK;
           end
         end
       end
@@ -479,10 +490,10 @@ module wf_trk_entry
     if (binv_hit) begin
       phase_d   = PH_ACTIVE;
       binv_d    = 1'b1;
-      bpoison_d = res_i.binv_poison;
+      bpoison_d = res_i.binv_poison || (res_i.binv_owner_valid && binv_lapse_i);
       addr_d    = res_i.binv_addr;
       set_d     = res_i.set;
-      owner_d   = res_i.binv_owner_valid;
+      owner_d   = res_i.binv_owner_valid && !binv_lapse_i;
       race_d    = binv_race_i;
       op_d      = REQ_GETX;
       agent_d   = res_i.binv_owner;
@@ -528,6 +539,7 @@ module wf_trk_entry
       sent_d    = 1'b0;
       cw_d      = 1'b0;
       rel_sel_d = 1'b0;
+      refused_d = 1'b0;
     end
     if (binv_hit || alloc_hit_i) begin
       rd_need_d    = 1'b0;
@@ -566,6 +578,7 @@ module wf_trk_entry
       rebuild_q    <= 1'b0;
       qry_q        <= 1'b0;
       rel_sel_q    <= 1'b0;
+      refused_q    <= 1'b0;
     end else begin
       phase_q      <= phase_d;
       cpl_q        <= cpl_d;
@@ -591,6 +604,7 @@ module wf_trk_entry
       rebuild_q    <= rebuild_d;
       qry_q        <= qry_d;
       rel_sel_q    <= rel_sel_d;
+      refused_q    <= refused_d;
     end
   end
 

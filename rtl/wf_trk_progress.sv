@@ -25,6 +25,7 @@ module wf_trk_progress
     input  logic        poison_i,
     input  logic        rsv_i,
     input  logic        rsv_sel_i,
+    input  logic        refused_i,       // WB_GO became WB_ERR, its agent had failed
     input  logic        snp_to_seen_i,
     input  logic        fresh_i,         // a new transaction starts, flags clear
     // snoop and memory events
@@ -58,7 +59,8 @@ module wf_trk_progress
     output logic        svc_req_o,
     output logic        svc_poison_o,
     output logic        svc_err_o,
-    output logic        expired_o
+    output logic        expired_o,
+    output logic        din_open_o       // DAT-in beats of the awaited agent are taken
 );
 
   localparam int unsigned AgeW = 3;
@@ -101,17 +103,20 @@ module wf_trk_progress
   logic binv_owner_to;
   logic binv_poison_want;
   logic rcv_poison_want;
+  logic refused_poison_want;
 
   assign active_req = active_i && !binv_i;
   assign active_binv = active_i && binv_i;
   assign binv_rsv_o = owner_i || bpoison_i;
-  assign wbgo_wait = active_req && cpl_i == CPL_WB_GO && sent_i;
+  assign wbgo_wait = active_req && cpl_i == CPL_WB_GO && sent_i && !refused_i;
   assign binv_data_wait = active_binv && dirty_q && snp_done_i;
   // A BINV owner that answered ACK held the line clean, so a timeout of a sharer poisons nothing.
   assign binv_owner_to = snp_to_seen_i && !nodata_seen_o;
   assign binv_poison_want = active_binv && snp_done_i && rsv_i && !dirty_seen_o &&
       (binv_owner_to || bpoison_i);
   assign rcv_poison_want = rcv_poison_i && rsv_i;
+  // The lookup took the line from the agent, so a refused WB_GO still leaves a poisoned write.
+  assign refused_poison_want = active_req && cpl_i == CPL_WB_GO && sent_i && refused_i && rsv_i;
 
   always_comb begin
     dout_req_o = 1'b0;
@@ -174,9 +179,16 @@ module wf_trk_progress
   assign expired = age_q == AgeExpire;
   assign svc_err_o = running && expired;
   assign expired_o = expired;
-  assign svc_poison_o = (running && expired && active_i) || binv_poison_want || rcv_poison_want;
+  assign svc_poison_o = (running && expired && active_i) || binv_poison_want || rcv_poison_want ||
+      refused_poison_want;
   assign svc_req_o = (running && expired && !wbd_seen_o && !ack_seen_o) || binv_poison_want ||
-      rcv_poison_want;
+      rcv_poison_want || refused_poison_want;
+
+  // DAT-IN WINDOW
+  // Beats are taken only before the expiry cycle, so a beat never meets the poisoned write of
+  // its own wait. A BINV owner that timed out without an answer gets its line poisoned instead.
+  assign din_open_o = !expired && (wbgo_wait ||
+      (active_binv && owner_i && !(binv_owner_to && !dirty_seen_o)));
 
   always_comb begin
     age_d = age_q;
@@ -204,5 +216,6 @@ module wf_trk_progress
                      svc_req_o || wbd_seen_o || ack_seen_o)
   `WF_ASSERT_NEVER(a_rsp_and_rsv, rsp_req_o && rsv_req_o)
   `WF_ASSERT_NEVER(a_cancel_and_poison, cancel_req_o && binv_poison_want)
+  `WF_ASSERT_NEVER(a_open_at_expiry, din_open_o && expired)
 
 endmodule

@@ -31,6 +31,8 @@ module wf_wb_buffer
     input  trk_t        wb_poison_trk_i,
     output trk_mask_t   wb_data_o,
     output trk_mask_t   wb_clean_o,
+    input  trk_mask_t   din_open_i,         // the tracker waits for DAT-in beats
+    input  trk_mask_t   wait_expired_i,
 
     // READ HAZARD
     input  local_addr_t ar_addr_i,
@@ -147,8 +149,8 @@ module wf_wb_buffer
 
   // DAT-IN REGISTER
   // The tag check and the map look-up are done as the beat is registered, from the map as it
-  // will stand in the next cycle. The epoch cannot change in between, because a tracker holding
-  // a reservation is not allocated again.
+  // will stand in the next cycle. The epoch can only move on in between when the wait is served
+  // or its tracker allocated, and the tracker is then closed to beats in the check cycle.
   logic                      din_valid_q;
   dat_in_flit_t              din_q;
   logic                      din_ok_q;
@@ -207,7 +209,8 @@ module wf_wb_buffer
   assign din_idx = din_q.htag.idx;
   assign din_trk = trk_t'(din_idx);
   assign din_entry = din_entry_q;
-  assign din_accept = din_valid_q && din_ok_q && !beats_q[din_entry][din_q.beat];
+  assign din_accept = din_valid_q && din_ok_q && din_open_i[din_trk] &&
+      !beats_q[din_entry][din_q.beat];
   assign din_complete = din_accept && beats_q[din_entry][!din_q.beat];
   assign din_dirty = dirty_q[din_entry] || din_q.data_valid;
 
@@ -467,6 +470,7 @@ module wf_wb_buffer
   `WF_ASSERT_NEVER(PoisonNoRsv_A, wb_poison_valid_i && !map_valid_q[wb_poison_trk_i])
   `WF_ASSERT_NEVER(CancelAndData_A, cancel && din_accept && (cancel_entry == din_entry))
   `WF_ASSERT_NEVER(PoisonAndData_A, poison_fill && din_accept && (poison_entry == din_entry))
+  `WF_ASSERT_NEVER(BeatAtExpiry_A, din_accept && wait_expired_i[din_trk])
   `WF_ASSERT_NEVER(MapNotReserved_A, din_accept && (state_q[din_entry] != ENT_RSV))
   `WF_ASSERT_NEVER(BNotWriting_A, b_valid_i && (state_q[b_entry_i] != ENT_WRITE))
   `WF_ASSERT_NEVER(WriteNotQueued_A, wr_valid_o && !in_write[wr_entry])
@@ -480,7 +484,7 @@ module wf_wb_buffer
   `WF_ASSERT_KNOWN(DatInValidKnown_A, dat_in_valid_i)
   `WF_ASSERT(
       DatInCheckCurrent_A,
-      din_valid_q |-> din_ok_q == ((din_idx < home_idx_t'(NumTrk)) && (epochs_i[din_trk] == din_q.htag.epoch) && (agents_i[din_trk] == din_q.src) && map_valid_q[din_trk]))
+      din_valid_q && din_open_i[din_trk] |-> din_ok_q == ((din_idx < home_idx_t'(NumTrk)) && (epochs_i[din_trk] == din_q.htag.epoch) && (agents_i[din_trk] == din_q.src) && map_valid_q[din_trk]))
   `WF_ASSERT(DatInEntryCurrent_A, din_valid_q && din_ok_q |-> din_entry_q == map_entry_q[din_trk])
 
 endmodule

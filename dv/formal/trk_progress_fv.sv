@@ -17,6 +17,7 @@ module wf_trk_progress_fv
     input logic        res_valid_i,
     input sf_result_t  res_i,
     input logic        binv_race_i,
+    input logic        binv_lapse_i,
     input logic        direct_fire_i,
     input trk_mask_t   binv_busy_i,
     input logic        set_hit_i,
@@ -32,11 +33,13 @@ module wf_trk_progress_fv
     input logic        snp_timeout_i,
     input logic        wb_data_i,
     input logic        dout_done_i,
+    input logic        dout_failed_i,
     input logic        ar_fire_i,
     input logic        dout_load_i,
     input logic        dout_cw_i,
     input logic        rsp_load_i,
     input logic        rsp_cw_i,
+    input logic        rsp_failed_i,
     input logic        rsv_load_i,
     input logic        rsv_fire_i,
     input logic        cancel_load_i,
@@ -85,6 +88,8 @@ module wf_trk_progress_fv
   logic        binv_need;
   logic        wait_binv;
   logic        ack_wait;
+  logic        din_open;
+  logic        expired;
   logic        parked;
   logic        race_match;
   logic        snp_hold;
@@ -129,6 +134,7 @@ module wf_trk_progress_fv
       .res_valid_i    (res_valid_i),
       .res_i          (res_i),
       .binv_race_i    (binv_race_i),
+      .binv_lapse_i   (binv_lapse_i),
       .direct_fire_i  (direct_fire_i),
       .binv_busy_i    (binv_busy_i),
       .set_hit_i      (set_hit_i),
@@ -145,11 +151,13 @@ module wf_trk_progress_fv
       .comp_ack_i     (comp_ack_q),
       .wb_data_i      (wb_data_i),
       .dout_done_i    (dout_done_i),
+      .dout_failed_i  (dout_failed_i),
       .ar_fire_i      (ar_fire_i),
       .dout_load_i    (dout_load_i),
       .dout_cw_i      (dout_cw_i),
       .rsp_load_i     (rsp_load_i),
       .rsp_cw_i       (rsp_cw_i),
+      .rsp_failed_i   (rsp_failed_i),
       .rsv_load_i     (rsv_load_i),
       .rsv_fire_i     (rsv_fire_i),
       .cancel_load_i  (cancel_load_i),
@@ -168,6 +176,8 @@ module wf_trk_progress_fv
       .binv_need_o    (binv_need),
       .wait_binv_o    (wait_binv),
       .ack_wait_o     (ack_wait),
+      .din_open_o     (din_open),
+      .expired_o      (expired),
       .parked_o       (parked),
       .race_match_o   (race_match),
       .snp_hold_o     (snp_hold),
