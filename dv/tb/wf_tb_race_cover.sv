@@ -52,6 +52,20 @@ module wf_tb_race_cover
     input trk_mask_t                                  ack_expired_i,
     input logic          [   NumHomeIdx-1:0]          svc_load_i,
     input epoch_t        [   NumHomeIdx-1:0]          epochs_i,
+    input agent_t        [   NumHomeIdx-1:0]          agents_i,
+    input trk_mask_t                                  svc_err_i,
+    input trk_mask_t                                  wb_expired_i,
+    // DAT-in check, DAT out, COMP_ACK lanes and skipped waits
+    input logic                                       din_valid_i,
+    input dat_in_flit_t                               din_i,
+    input logic                                       din_accept_i,
+    input logic                                       dat_out_valid_i,
+    input dat_out_flit_t                              dat_out_i,
+    input trk_mask_t                                  dout_done_i,
+    input rsp_in_flit_t  [   RspInLanes-1:0]          lane_i,
+    input logic          [   RspInLanes-1:0]          lane_ack_i,
+    input logic          [   RspInLanes-1:0]          lane_drop_i,
+    input logic                                       rsp_skip_i,
     // recovery queue
     input logic                                       rcv_post_valid_i,
     input local_addr_t                                rcv_post_addr_i,
@@ -104,6 +118,14 @@ module wf_tb_race_cover
     CntBinvDataAfterOtherFail,
     CntCackEpochStep,
     CntRcvPostRefused,
+    CntWbBeatPreExpiry,
+    CntWbBeatAtExpiry,
+    CntWbBeatPostExpiry,
+    CntLateBeatEpochMatch,
+    CntPutxFailedRefused,
+    CntCackLateEpochMatch,
+    CntCackWaitSkippedFailed,
+    CntCackWaitDatCreditStall,
     NumCounters
   } counter_e;
 
@@ -144,7 +166,15 @@ module wf_tb_race_cover
       "fail_before_ack_fwd",
       "binv_data_after_other_fail",
       "cack_epoch_step",
-      "rcv_post_refused"
+      "rcv_post_refused",
+      "wb_beat_pre_expiry",
+      "wb_beat_at_expiry",
+      "wb_beat_post_expiry",
+      "late_beat_epoch_match",
+      "putx_failed_refused",
+      "cack_late_epoch_match",
+      "cack_wait_skipped_failed",
+      "cack_wait_dat_credit_stall"
   };
 
   // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
@@ -202,6 +232,20 @@ module wf_tb_race_cover
   logic write_qq;
   trk_mask_t ack_expire_q;
   epoch_t [NumTrk-1:0] ack_epoch_q;
+
+  // WAIT EXPIRIES
+  // Expiry cycle of a writeback-data wait, with its epoch and agent, the beat a tracker took
+  // last cycle, the agent of the last expired wait of every index, and the beats of every DAT
+  // that moved to a completion-wait entry.
+  trk_mask_t wb_expired_q;
+  trk_mask_t wb_rise_q;
+  epoch_t [NumTrk-1:0] wb_rise_epoch_q;
+  agent_t [NumTrk-1:0] wb_rise_agent_q;
+  trk_mask_t beat_taken_q;
+  bit lapsed[NumHomeIdx];
+  agent_t lapsed_agent[NumHomeIdx];
+  longint cw_beat0[NumHomeIdx];
+  bit cw_stalled[NumHomeIdx];
 
   function automatic longint key(int agent, local_addr_t line);
     return (longint'(agent) << LocalW) | longint'(line);
@@ -407,6 +451,73 @@ module wf_tb_race_cover
       end
       if (stepped) count[CntCackEpochStep]++;
 
+      // DAT-IN BEATS AGAINST THE EXPIRY OF THEIR WAIT
+      // A beat is checked in the cycle after it arrives. The expiry cycle is the first in which
+      // a running writeback-data wait has reached its bound.
+      begin : dat_in_race
+        trk_mask_t rise;
+        trk_t      t;
+        rise = wb_expired_i & ~wb_expired_q;
+        t    = trk_t'(din_i.htag.idx);
+        count[CntWbBeatPreExpiry] += $countones(rise & beat_taken_q);
+        if (din_valid_i && din_i.htag.idx < home_idx_t'(NumTrk) && !din_accept_i) begin
+          if (rise[t] && din_i.htag.epoch == epochs_i[t] && din_i.src == agents_i[t])
+            count[CntWbBeatAtExpiry]++;
+          if (wb_rise_q[t] && din_i.htag.epoch == wb_rise_epoch_q[t] &&
+              din_i.src == wb_rise_agent_q[t])
+            count[CntWbBeatPostExpiry]++;
+          if (din_i.htag.epoch == epochs_i[t]) count[CntLateBeatEpochMatch]++;
+        end
+        wb_expired_q    <= wb_expired_i;
+        wb_rise_q       <= rise;
+        wb_rise_epoch_q <= epochs_i[NumTrk-1:0];
+        wb_rise_agent_q <= agents_i[NumTrk-1:0];
+        beat_taken_q    <= din_accept_i ? trk_mask_t'(1) << t : '0;
+      end
+
+      // REFUSALS AND SKIPPED WAITS OF FAILED AGENTS
+      if (alloc_valid_i && alloc_kind_i == ALLOC_ERROR && alloc_req_i.op == REQ_PUTX &&
+          failed_mask_i[alloc_req_i.src])
+        count[CntPutxFailedRefused]++;
+      if (rsp_skip_i) count[CntCackWaitSkippedFailed]++;
+      if (dout_done_i != '0 && failed_mask_i[dat_out_i.dest] && !dat_out_i.error)
+        count[CntCackWaitSkippedFailed]++;
+
+      // LATE COMP_ACKS
+      for (int l = 0; l < RspInLanes; l++) begin
+        if (lane_drop_i[l] && lane_i[l].op == RSP_COMP_ACK &&
+            lane_i[l].htag.idx < home_idx_t'(NumHomeIdx)) begin
+          int i;
+          i = int'(lane_i[l].htag.idx);
+          if (lapsed[i] && lane_i[l].htag.epoch == epochs_i[i] && lane_i[l].src == lapsed_agent[i])
+            count[CntCackLateEpochMatch]++;
+        end
+      end
+      for (int i = 0; i < NumHomeIdx; i++) begin
+        if (svc_load_i[i] && (i >= NumTrk || svc_err_i[i])) begin
+          lapsed[i]       = 1;
+          lapsed_agent[i] = agents_i[i];
+        end
+      end
+
+      // DAT BEATS SPREAD BY DAT-OUT CREDITS
+      // A completion-wait entry whose DAT beats left more than the bound apart, counted when its
+      // COMP_ACK is taken.
+      for (int l = 0; l < RspInLanes; l++) begin
+        if (lane_ack_i[l] && lane_i[l].htag.idx >= home_idx_t'(NumTrk) &&
+            cw_stalled[int'(lane_i[l].htag.idx)])
+          count[CntCackWaitDatCreditStall]++;
+      end
+      for (int m = 0; m < 2; m++) begin
+        if (move_valid_i[m]) cw_stalled[NumTrk+int'(move_cw_i[m])] = 0;
+      end
+      if (dat_out_valid_i && dat_out_i.htag.idx >= home_idx_t'(NumTrk) &&
+          dat_out_i.htag.idx < home_idx_t'(NumHomeIdx)) begin
+        if (!dat_out_i.beat) cw_beat0[int'(dat_out_i.htag.idx)] = cycle;
+        else if (cycle - cw_beat0[int'(dat_out_i.htag.idx)] > longint'(timeout_cycles_i))
+          cw_stalled[int'(dat_out_i.htag.idx)] = 1;
+      end
+
       // REFUSED RECOVERY POSTS
       // A post of a new line that finds every entry of the recovery queue taken, none leaving.
       if (rcv_post_valid_i && (&rcv_queued_i) && !rcv_leave_i) begin
@@ -505,7 +616,14 @@ module wf_tb_race_cover
         binv_hold[s] = 0;
       end
       foreach (owned_fwd[a]) owned_fwd[a] = 0;
+      foreach (lapsed[i]) begin
+        lapsed[i]     = 0;
+        cw_stalled[i] = 0;
+      end
       history.delete();
+      wb_expired_q <= '0;
+      wb_rise_q    <= '0;
+      beat_taken_q <= '0;
       failed_q    <= '0;
       res_valid_q <= 1'b0;
       res_valid_qq <= 1'b0;
@@ -576,8 +694,10 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .res_i            (res),
     .sf_write_i       (sf_write),
     // The only references below the home node's own signals: the class FIFO and wait-queue
-    // ports inside ingress, and the timeout flags and epoch unit of the tracker table. An expired
-    // wait that poisons nothing is a COMP_ACK wait.
+    // ports inside ingress, the timeout flags, epochs, agents and RSP-out grant of the tracker
+    // table, the DAT-in check of the writeback buffer and the RSP-in lanes of the snoop unit. An
+    // expired wait that poisons nothing is a COMP_ACK wait, one that poisons is a writeback-data
+    // wait.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
@@ -588,6 +708,20 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .ack_expired_i    (u_tracker_table.svc_err & ~u_tracker_table.svc_poison),
     .svc_load_i       (u_tracker_table.u_epochs.svc_load_i),
     .epochs_i         (u_tracker_table.u_epochs.epochs_o),
+    .agents_i         (u_tracker_table.agents_o),
+    .svc_err_i        (u_tracker_table.svc_err),
+    .wb_expired_i     (u_tracker_table.svc_err & u_tracker_table.svc_poison),
+    .din_valid_i      (u_mem_path.u_wb_buffer.din_valid_q),
+    .din_i            (u_mem_path.u_wb_buffer.din_q),
+    .din_accept_i     (u_mem_path.u_wb_buffer.din_accept),
+    .dat_out_valid_i  (dat_out_valid_o),
+    .dat_out_i        (dat_out_o),
+    .dout_done_i      (dout_done),
+    .lane_i           (u_snoop_unit.lane_q),
+    .lane_ack_i       (u_snoop_unit.lane_ack),
+    .lane_drop_i      (u_snoop_unit.lane_drop),
+    .rsp_skip_i       (u_tracker_table.u_cpl.rsp_arb_valid && u_tracker_table.u_cpl.rsp_cw &&
+                       u_tracker_table.u_cpl.rsp_failed_o),
     .rcv_post_valid_i (u_ras.u_rcv_queue.post_valid_i),
     .rcv_post_addr_i  (u_ras.u_rcv_queue.post_addr_i),
     .rcv_queued_i     (u_ras.u_rcv_queue.valid_q),
