@@ -196,6 +196,7 @@ The home tag (``htag``) names a tracker (index 0 to 63 / 31) or a completion-wai
 time the home stops waiting on the entry without an answer:
 
 * a wait for COMP_ACK, or for writeback data after WB_GO or BINV_DATA, expires,
+* a PUTX whose agent failed before its WB_GO writes its line poisoned,
 * a BINV whose owner timed out or had already failed writes its line poisoned,
 * a recovery that found no owner while an agent is failed writes its line poisoned.
 
@@ -566,15 +567,15 @@ checked here either.
 COMP_ACK waits. A tracker or completion-wait entry waits for a COMP_ACK after a DAT without error, a
 COMP or a COMP_UPG. The wait and its timer start when the COMP or COMP_UPG flit, or the second DAT
 beat, has left the home, so DAT-out credits that the fabric holds back never count against the
-requester. If the requester is in the failed-agent mask in that cycle, no wait starts. The tracker
-or completion-wait entry is then released at once, with no timeout and no log, and its epoch does
-not advance, because the index waits for nothing until its next allocation advances it. A COMP_ACK
-that the agent still sends is dropped and logged as RSP_DROP. The wait ends when the first COMP_ACK
-is accepted or when its timer expires, never both. A COMP_ACK is checked one cycle after it arrives
-on RSP in. One checked before the expiry ends the wait, and the expiry is not served. From the cycle
-of the expiry on, a COMP_ACK for that wait is dropped and logged, and the expiry is served when the
-timeout service reaches it (one expired wait per cycle): the timeout is logged, the agent is
-declared failed, the entry's epoch advances and the line is released.
+requester. If the requester is in the failed-agent mask when the completion is sent, no wait starts.
+The tracker or completion-wait entry is then released at once, with no timeout and no log, and its
+epoch does not advance, because the index waits for nothing until its next allocation advances it. A
+COMP_ACK that the agent still sends is dropped and logged as RSP_DROP. The wait ends when the first
+COMP_ACK is accepted or when its timer expires, never both. A COMP_ACK is checked one cycle after it
+arrives on RSP in. One checked before the expiry ends the wait, and the expiry is not served. From
+the cycle of the expiry on, a COMP_ACK for that wait is dropped and logged, and the expiry is served
+when the timeout service reaches it (one expired wait per cycle): the timeout is logged, the agent
+is declared failed, the entry's epoch advances and the line is released.
 
 Only the wait that expired is released. Other trackers and completion-wait entries that wait for a
 COMP_ACK of the same agent keep their epochs and still accept its COMP_ACK, and each that gets none
