@@ -285,7 +285,7 @@ Findings
        a sharer, a later GETX leaves it out of the INV mask, and its loads return stale data.
      - data corruption
      - A read-class request from a failed agent gets the error completion of a misrouted read and
-       is logged as a REQ error. A PUTX from it is served normally.
+       is logged as a REQ error. A PUTX from it was served normally until the fix of row 42.
      - ``top_failed_requester``; recovery unit bench; ``top_fail_random`` and
        ``top_large_fail_random`` (random, with a failing agent)
    * - 34
@@ -346,8 +346,8 @@ Findings
        one of the two happens and every other COMP_ACK is logged as RSP_DROP. The specification
        gives the start points and the rule in the expiry cycle.
      - ``top_timeout_comp_ack``, ``top_random_bp_1``, ``top_large_random_bp``; assertions
-       ``a_ack_and_expiry`` and ``a_expiry_before_dat``. A DAT held past the bound by DAT-out
-       credits has no test yet.
+       ``a_ack_and_expiry`` and ``a_expiry_before_dat``; ``top_cack_dat_credit_stall`` for a DAT
+       held past the bound by DAT-out credits (race counter ``cack_wait_dat_credit_stall``)
    * - 40
      - Agent A is declared failed by one expired COMP_ACK wait while other trackers and
        completion-wait entries wait for its COMP_ACK. The specification said both that such a
@@ -365,28 +365,38 @@ Findings
        promise that the source check drops it, and that a second COMP_ACK is always dropped, was
        not true. The htag of an error DAT was not given.
      - specification gap
-     - None in the RTL. The drop rule is now exactly the four checks. A late or repeated COMP_ACK
-       can end only a wait of its own sender, and a correct agent's COMP_ACK is late only after
-       the agent was declared failed, whose lines are then served as those of a failed owner. The
-       error DAT carries the tracker's index and the epoch of its allocation.
-     - ``top_comp_ack_wrap`` (wrap to another agent); a wrap to the same agent has no test yet
+     - The drop rule is exactly the four checks, and no COMP_ACK wait starts on an agent that is
+       in the failed mask when its completion is sent. The tracker or completion-wait entry is
+       released at once without a log. A late COMP_ACK can match only a wait of its own sender at
+       its own index, the expiry that left it late declared the sender failed, and the mask shows
+       it before the index can be allocated again (assertion ``a_reuse_before_fail``), so every
+       later wait at that index is on another agent. A completion-wait entry takes no COMP_ACK in
+       its fill cycle, when it still holds the agent of its last wait. The error DAT carries the
+       tracker's index and the epoch of its allocation.
+     - ``top_comp_ack_wrap`` (wrap to another agent), ``top_cack_wrap_same_agent`` and
+       ``top_large_cack_wrap_same_agent`` (race counters ``cack_late_epoch_match`` and
+       ``cack_wait_skipped_failed``)
    * - 42
      - A's PUTX for X gets WB_GO with epoch 1 and its data is late. The wait expires, X is
        written poisoned and the tracker retires still at epoch 1. After three allocations the
        tracker sends WB_GO for A's PUTX of Y with epoch 1, and A's late beats of X are written
        as Y, unpoisoned.
      - data corruption
-     - Every expired wait now moves its epoch on, writeback-data waits after WB_GO or BINV_DATA
-       included, and so do the poisoned writes of a BINV or recovery (assertion
-       ``a_expire_advances``). This removes one epoch step from the aliasing window, not the
-       window: a beat held in the fabric until the tracker has been allocated three more times
-       and waits again for the same agent's data is still taken. Closing it needs a wider epoch
-       in the flits, a protocol change that is not made in this release. The DAT-in check still
-       races the expiry service by one cycle. A beat taken as its wait is served then meets the
-       poisoned write (assertion ``PoisonAndData_A``), or is written while A is declared failed.
-       This is not fixed yet.
-     - ``top_timeout_wb_data``, ``top_timeout_binv``, ``top_putx_crossing``; the case itself has no
-       test yet
+     - No writeback-data wait starts on a failed agent. Ingress refuses a PUTX from a failed
+       agent with WB_ERR and a REQ error, leaving the filter entry to the failed-owner rules. A
+       PUTX admitted earlier whose agent has failed when its WB_GO would be sent gets WB_ERR, and
+       its line is written poisoned. A BINV tracker whose owner has failed at its allocation waits
+       for no data, and a snoop timeout sets all its agents in the failed mask at once. The
+       failed mask shows the agent of an expired wait before its index can be allocated again
+       (assertion ``a_reuse_before_fail``), so a late beat finds no wait of its agent at its index
+       at any epoch width. Each tracker tells the writeback buffer whether its wait is open, and a
+       beat checked in or after the expiry cycle is dropped, so acceptance and expiry exclude each
+       other (assertions ``BeatAtExpiry_A``, ``PoisonAndData_A``).
+     - ``top_timeout_wb_data``, ``top_timeout_binv``, ``top_putx_crossing``;
+       ``top_late_wb_beat_wrap`` and ``top_large_late_wb_beat_wrap`` (race counters
+       ``late_beat_epoch_match`` and ``putx_failed_refused``); ``top_wb_beat_expiry`` and
+       ``top_large_wb_beat_expiry`` (``wb_beat_pre_expiry``, ``wb_beat_at_expiry``,
+       ``wb_beat_post_expiry``)
    * - 43
      - The slice is reset while a COMP_ACK or DAT-in beat is held in the fabric, which delivers it
        after the initialization sweep. Every epoch restarts at 0, so the flit can match a new wait

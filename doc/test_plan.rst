@@ -211,8 +211,8 @@ Errors, timeouts and recovery
    * - Case
      - Tests
      - Cover points
-   * - Misrouted read or reserved opcode, misrouted PUTX
-     - ``top_err_slice``, ``top_err_opcode``
+   * - Misrouted read or reserved opcode, misrouted PUTX, PUTX from a failed agent
+     - ``top_err_slice``, ``top_err_opcode``, ``top_late_wb_beat_wrap``
      - ``alloc_error``
    * - Memory read error or poison
      - ``top_axi_rd_err``, ``top_poison_mem``
@@ -227,9 +227,18 @@ Errors, timeouts and recovery
        ``timeout_query``
    * - Writeback data and COMP_ACK timeouts
      - ``top_timeout_wb_data``, ``top_timeout_binv_data``, ``top_timeout_comp_ack``,
-       ``top_timeout_comp_ack_own``
+       ``top_timeout_comp_ack_own``, ``top_cack_dat_credit_stall`` (DAT beats held apart by
+       DAT-out credits)
      - ``timeout_wb_data``, ``timeout_binv_data``, ``timeout_comp_ack_cw``,
-       ``timeout_comp_ack_tracker``
+       ``timeout_comp_ack_tracker``, ``race.cack_wait_dat_credit_stall``
+   * - DAT-in beat checked before, in and after the expiry cycle of its wait
+     - ``top_wb_beat_expiry``, ``top_large_wb_beat_expiry``
+     - ``race.wb_beat_pre_expiry``, ``race.wb_beat_at_expiry``, ``race.wb_beat_post_expiry``
+   * - Late COMP_ACK or DAT-in beat after its index wrapped, no wait started on a failed agent
+     - ``top_late_wb_beat_wrap``, ``top_large_late_wb_beat_wrap``, ``top_cack_wrap_same_agent``,
+       ``top_large_cack_wrap_same_agent``
+     - ``race.late_beat_epoch_match``, ``race.cack_late_epoch_match``,
+       ``race.putx_failed_refused``, ``race.cack_wait_skipped_failed``
    * - Failed requester, failed owner
      - ``top_failed_requester``, ``top_failed_owner``, ``top_fail_random``,
        ``top_ack_fail_fwd``, ``top_binv_answer_after_fail``
