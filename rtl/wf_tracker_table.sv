@@ -136,6 +136,7 @@ module wf_tracker_table
   trk_mask_t trk_svc_req;
   trk_mask_t svc_poison;
   trk_mask_t svc_err;
+  trk_mask_t svc_refused;
   trk_mask_t qry_req;
   trk_mask_t qry_wait;
   trk_mask_t trk_rel_req;
@@ -294,6 +295,7 @@ module wf_tracker_table
         .svc_req_o      (trk_svc_req[t]),
         .svc_poison_o   (svc_poison[t]),
         .svc_err_o      (svc_err[t]),
+        .svc_refused_o  (svc_refused[t]),
         .qry_req_o      (qry_req[t]),
         .qry_wait_o     (qry_wait[t]),
         .rel_req_o      (trk_rel_req[t]),
@@ -466,6 +468,7 @@ module wf_tracker_table
       .svc_req_i        (svc_req),
       .svc_poison_i     (svc_poison),
       .svc_err_i        (svc_err),
+      .svc_refused_i    (svc_refused),
       .addr_i           (addr),
       .agent_i          (agent),
       .set_i            (set),

@@ -94,6 +94,7 @@ module wf_trk_entry
     output logic        svc_req_o,
     output logic        svc_poison_o,
     output logic        svc_err_o,
+    output logic        svc_refused_o,    // the service logs a refused WB_GO
     output logic        qry_req_o,
     output logic        qry_wait_o,
     output logic        rel_req_o,
@@ -261,6 +262,7 @@ module wf_trk_entry
   // cycle is dropped and never meets the timeout service of its own wait.
   assign ack_wait_o = phase_q == PH_WAIT_ACK && !expired && !comp_ack_i;
   assign expired_o = expired;
+  assign svc_refused_o = refused_q;
   assign parked_o = parked_q;
   assign rpl_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && !rebuild_q && !late_race_i;
   assign rebuild_req_o = phase_q == PH_RPL_READY && !rpl_sel_q && rebuild_q;
@@ -409,7 +411,7 @@ module wf_trk_entry
               if (wbd_seen || svc_load_i) begin
                 phase_d = PH_RELEASE;
               end
-            end else if (!binv_rsv || cancel_load_i || svc_load_i) begin
+            end else if (!binv_rsv || cancel_load_i || svc_load_i || wbd_seen) begin
               phase_d = PH_RELEASE;
             end
           end

@@ -112,7 +112,8 @@ module wf_trk_progress
   assign binv_data_wait = active_binv && dirty_q && snp_done_i;
   // A BINV owner that answered ACK held the line clean, so a timeout of a sharer poisons nothing.
   assign binv_owner_to = snp_to_seen_i && !nodata_seen_o;
-  assign binv_poison_want = active_binv && snp_done_i && rsv_i && !dirty_seen_o &&
+  // Both beats taken before the owner timed out are written as they are.
+  assign binv_poison_want = active_binv && snp_done_i && rsv_i && !dirty_seen_o && !wbd_seen_o &&
       (binv_owner_to || bpoison_i);
   assign rcv_poison_want = rcv_poison_i && rsv_i;
   // The lookup took the line from the agent, so a refused WB_GO still leaves a poisoned write.

@@ -15,6 +15,7 @@ module wf_trk_timeout
     input  logic        [NumHomeIdx-1:0] svc_req_i,
     input  trk_mask_t                    svc_poison_i,
     input  trk_mask_t                    svc_err_i,
+    input  trk_mask_t                    svc_refused_i,
     input  local_addr_t [    NumTrk-1:0] addr_i,
     input  agent_t      [    NumTrk-1:0] agent_i,
     input  set_t        [    NumTrk-1:0] set_i,
@@ -79,19 +80,22 @@ module wf_trk_timeout
   set_t svc_set;
   logic svc_poison_sel;
   logic svc_err_sel;
+  logic svc_refused_sel;
 
   always_comb begin
-    svc_addr       = '0;
-    svc_agent      = '0;
-    svc_set        = '0;
-    svc_poison_sel = 1'b0;
-    svc_err_sel    = 1'b0;
+    svc_addr        = '0;
+    svc_agent       = '0;
+    svc_set         = '0;
+    svc_poison_sel  = 1'b0;
+    svc_err_sel     = 1'b0;
+    svc_refused_sel = 1'b0;
     for (int unsigned t = 0; t < NumTrk; t++) begin
-      svc_addr       = svc_addr | (addr_i[t] & {LocalW{svc_gnt[t]}});
-      svc_agent      = svc_agent | (agent_i[t] & {AgentW{svc_gnt[t]}});
-      svc_set        = svc_set | (set_i[t] & {SetW{svc_gnt[t]}});
-      svc_poison_sel = svc_poison_sel | (svc_poison_i[t] && svc_gnt[t]);
-      svc_err_sel    = svc_err_sel | (svc_err_i[t] && svc_gnt[t]);
+      svc_addr        = svc_addr | (addr_i[t] & {LocalW{svc_gnt[t]}});
+      svc_agent       = svc_agent | (agent_i[t] & {AgentW{svc_gnt[t]}});
+      svc_set         = svc_set | (set_i[t] & {SetW{svc_gnt[t]}});
+      svc_poison_sel  = svc_poison_sel | (svc_poison_i[t] && svc_gnt[t]);
+      svc_err_sel     = svc_err_sel | (svc_err_i[t] && svc_gnt[t]);
+      svc_refused_sel = svc_refused_sel | (svc_refused_i[t] && svc_gnt[t]);
     end
     for (int unsigned c = 0; c < NumCw; c++) begin
       svc_addr    = svc_addr | (cw_addr_i[c] & {LocalW{svc_gnt[NumTrk+c]}});
@@ -101,13 +105,16 @@ module wf_trk_timeout
     end
   end
 
+  // A WB_GO refused for a failed agent poisons its line, and is logged as a REQ error with the
+  // failed-requester bit so that the line is recorded.
   always_comb begin
-    err_d       = '0;
-    err_d.cls   = ERR_TIMEOUT;
-    err_d.idx   = svc_idx;
-    err_d.addr  = local_line(svc_addr, slice_id_i);
-    err_d.agent = svc_agent;
-    err_d.set   = svc_set;
+    err_d          = '0;
+    err_d.cls      = svc_refused_sel ? ERR_REQ : ERR_TIMEOUT;
+    err_d.syndrome = svc_refused_sel ? {3'b0, 1'b1, 1'b0, 3'(REQ_PUTX)} : '0;
+    err_d.idx      = svc_idx;
+    err_d.addr     = local_line(svc_addr, slice_id_i);
+    err_d.agent    = svc_agent;
+    err_d.set      = svc_set;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,7 +125,7 @@ module wf_trk_timeout
     end else begin
       poison_valid_q <= svc_poison_sel;
       poison_trk_q   <= svc_trk;
-      err_valid_q    <= svc_err_sel;
+      err_valid_q    <= svc_err_sel || svc_refused_sel;
     end
   end
 
@@ -135,6 +142,7 @@ module wf_trk_timeout
 
   // ASSERTIONS
   `WF_ASSERT_NEVER(a_tick_disabled, tick_o && !timeout_en_o)
+  `WF_ASSERT_NEVER(a_refused_not_timeout, svc_refused_sel && svc_err_sel)
   `WF_ASSERT_KNOWN(a_err_valid_known, err_valid_o)
 
 endmodule

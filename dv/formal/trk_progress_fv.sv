@@ -108,6 +108,7 @@ module wf_trk_progress_fv
   logic        svc_req;
   logic        svc_poison;
   logic        svc_err;
+  logic        svc_refused;
   logic        qry_req;
   logic        qry_wait;
   logic        rel_req;
@@ -196,6 +197,7 @@ module wf_trk_progress_fv
       .svc_req_o      (svc_req),
       .svc_poison_o   (svc_poison),
       .svc_err_o      (svc_err),
+      .svc_refused_o  (svc_refused),
       .qry_req_o      (qry_req),
       .qry_wait_o     (qry_wait),
       .rel_req_o      (rel_req),
