@@ -316,7 +316,7 @@ Completion at the requester:
   FWD_S), and then memory is not written. No COMP_ACK.
 * WB_STALE: the agent's copy was taken or downgraded while its PUTX waited. It drops whatever
   copy it still holds (only a clean S copy is possible) and sends nothing.
-* WB_ERR: the request was misrouted; the agent keeps its line.
+* WB_ERR: the request was misrouted or refused; the agent keeps its line.
 
 WB_GO, WB_STALE and WB_ERR carry grant I and name the tracker in their htag.
 
@@ -495,7 +495,7 @@ Errors, timeouts and recovery
      - Completion
    * - Read-class request with wrong slice bits or a reserved opcode
      - DAT with error, poison and grant I; no COMP_ACK; the filter is not touched
-   * - PUTX with wrong slice bits, or from a failed agent
+   * - PUTX with wrong slice bits, or from an agent failed when it is admitted
      - WB_ERR; the agent keeps its line; the filter is not touched
    * - PUTX whose requester is not the owner
      - WB_STALE
@@ -526,10 +526,11 @@ victim is written poisoned).
 A PUTX admitted before its agent failed, for example one that waited behind another request to its
 line, is looked up normally. If its agent is in the failed-agent mask when its WB_GO would be sent,
 it gets WB_ERR instead and no writeback wait starts. The lookup has already taken the line from the
-agent, so the line is written to memory marked poisoned, and nothing is logged.
+agent, so the line is written to memory marked poisoned, and the refusal is logged as a REQ error
+with the failed-requester bit and the line's address.
 
 Failed owners. An agent already failed when a request is looked up counts as timed out wherever it
-is the owner, and is sent nothing:
+is the owner, and is sent no snoop:
 
 * a forward to a failed owner is not sent; the requester gets memory data marked poisoned, with the
   grant of the protocol table;
@@ -586,31 +587,38 @@ COMP_ACK. The error DAT of a misrouted or refused read carries the htag of the t
 the request, with the epoch that the allocation gave it. No wait follows it, so a COMP_ACK returned
 for it is dropped.
 
-DAT-in beats. A DAT-in beat is accepted only while its tracker waits for writeback data, with the
-current epoch of that tracker, and only from the agent that the tracker waits for. A PUTX tracker
-waits for its requester from the cycle after its WB_GO was sent. A back-invalidation tracker waits
-for the victim's owner, unless the owner had failed when the tracker was allocated, from its
-allocation until the owner answers ACK or counts as timed out without an answer. Either wait ends
-when both beats are in or when it expires. Any other beat is dropped and logged as a DAT_DROP error.
+DAT-in beats. The home reserves room for both beats in its writeback buffer before WB_GO, or a BINV
+to a victim's owner, leaves, so the wait for the data never counts backpressure inside the home. A
+DAT-in beat is accepted only while its tracker waits for writeback data, with the current epoch of
+that tracker, and only from the agent that the tracker waits for. A PUTX tracker waits for its
+requester from the cycle after its WB_GO was sent. A back-invalidation tracker waits for the
+victim's owner from its allocation until the owner answers ACK or counts as timed out without an
+answer. An owner that has failed when the tracker is allocated is sent no BINV, counts as timed out
+at once and is waited for by nobody. Either wait ends when both beats are in or when it expires. Any
+other beat is dropped and logged as a DAT_DROP error.
 
 A beat is checked one cycle after it arrives on DAT in, and its acceptance and the expiry of its
 wait exclude each other, as for COMP_ACK. A beat checked before the expiry cycle is taken. A beat
 checked in the expiry cycle or later is dropped and logged, and the expiry is served as above: the
 timeout is logged, the agent is declared failed, the line is written to memory marked poisoned and
 the epoch advances. When the first beat was taken before the expiry and the second is dropped, the
-poisoned write discards the first. When both beats were taken, the wait ends and nothing expires.
+poisoned write discards the first. When both beats were taken, the wait ends and nothing expires. A
+BINV owner that times out without an answer ends its wait in the same way: a beat checked in that
+cycle or later is dropped, a first beat already taken is discarded with the poisoned write, and two
+beats already taken are written and nothing is poisoned.
 
 Late flits. A COMP_ACK or DAT-in beat held in the fabric past the expiry of its wait can match only
 a wait at its own home index, of the agent that sent it. The expiry that left it late declared that
-agent failed, and the failed-agent mask shows the agent two cycles after the expiry is served, no
-later than the released index can be allocated again. The same holds for the beats of a BINV owner
-that timed out: a snoop timeout sets all the agents it declares failed in the mask at once, two
-cycles after it is found, although their timeout errors are logged one per cycle. Every later wait
-at that index therefore belongs to an allocation (a tracker or a completion-wait entry) made after
-the agent failed, and none of them starts a wait on a failed agent. The late flit is dropped and
-logged whatever the epoch width and the fabric delay. A faulty agent that sends a second COMP_ACK
-while it has not failed is not protected against, as it could equally acknowledge a completion
-early.
+agent failed. An agent counts as failed for every rule from the cycle it shows in the failed-agent
+mask, two cycles after its expiry is served, and an index released by an expired wait is not
+allocated again, as a tracker or as a completion-wait entry, before that agent shows in the mask.
+The same holds for the beats of a BINV owner that timed out: a snoop timeout sets all the agents it
+declares failed in the mask at once, two cycles after it is found, although their timeout errors are
+logged one per cycle. Every later wait at that index therefore belongs to an allocation (a tracker
+or a completion-wait entry) made after the agent failed, and none of them starts a wait on a failed
+agent. The late flit is dropped and logged whatever the epoch width and the fabric delay. A faulty
+agent that sends a second COMP_ACK while it has not failed is not protected against, as it could
+equally acknowledge a completion early.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The

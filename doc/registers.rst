@@ -79,7 +79,7 @@ c   Class          Event
 1   SF_UE          uncorrectable filter ECC error
 2   REQ            misrouted request, reserved opcode, or request from a failed agent
 3   RSP_DROP       stale, unknown or unexpected response dropped
-4   TIMEOUT        snoop or writeback-data timeout
+4   TIMEOUT        snoop, writeback-data or COMP_ACK timeout
 5   AXI_RD         AXI read error response
 6   AXI_WR         AXI write error response
 7   DAT_DROP       DAT-in beat for a stale or unknown home tag dropped
@@ -259,9 +259,10 @@ CAP_ADDR_HI.ADDR     9:0     RO     0       line address [41:32] (PA[47:38])
 ==================== ======= ====== ======= ==============================================
 
 For class REQ, CAP_LOC.SYNDROME holds the request's opcode in bits 2:0, a slice mismatch in bit 3
-and a request from a failed agent in bit 4. The unit that reports an error fills only the fields that
-apply to it. The others hold what that
-unit drove, normally 0.
+and a request from a failed agent in bit 4. A WB_GO refused after lookup because its agent has
+failed is logged by the tracker table in the same way, with the address of the line written
+poisoned. The unit that reports an error fills only the fields that apply to it. The others hold
+what that unit drove, normally 0.
 
 Interrupt
 ---------
@@ -303,15 +304,15 @@ Failed-agent mask
 
 A bit of FAILED_LO or FAILED_HI is set when the snoop unit declares that agent failed after a snoop
 timeout, and when the tracker table reports a TIMEOUT error (writeback data or COMP_ACK that never
-came), for the agent named in that error. A snoop timeout sets all its agents in the same cycle,
-before their TIMEOUT errors are logged one per cycle. The mask is driven to ingress, the snoop
-unit, the tracker table and the filter pipeline, which refuse requests from failed agents, start
-no wait on them and leave them out of every later snoop. A response from a failed
-agent is dropped unless a tracker still waits for it (see Dropped responses in the interface
-specification).
-The mask is cleared only by a reset of the slice. Software can read it but not change it, because
-an agent that rejoined with an empty cache would let a later forward or recovery read stale memory
-for a line it held dirty.
+came), for the agent named in that error, two cycles after the timeout is found or served. A snoop
+timeout sets all its agents in the same cycle, before their TIMEOUT errors are logged one per cycle.
+The bit is set even when the error event itself is not captured. The mask is driven to ingress, the
+snoop unit, the tracker table and the filter pipeline, which refuse requests from failed agents,
+start no wait on them and leave them out of every later snoop. A response from a failed agent is
+dropped unless a tracker still waits for it (see Dropped responses in the interface specification).
+The mask is cleared only by a reset of the slice. Software can read it but not change it, because an
+agent that rejoined with an empty cache would let a later forward or recovery read stale memory for
+a line it held dirty.
 
 Scrubber
 --------
