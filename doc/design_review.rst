@@ -384,9 +384,10 @@ Findings
      - data corruption
      - No writeback-data wait starts on a failed agent. Ingress refuses a PUTX from a failed
        agent with WB_ERR and a REQ error, leaving the filter entry to the failed-owner rules. A
-       PUTX admitted earlier whose agent has failed when its WB_GO would be sent gets WB_ERR, and
-       its line is written poisoned. A BINV tracker whose owner has failed at its allocation waits
-       for no data, and a snoop timeout sets all its agents in the failed mask at once. The
+       PUTX admitted earlier whose agent has failed when its WB_GO would be sent gets WB_ERR, its
+       line is written poisoned and the refusal is logged as a REQ error. A BINV tracker whose
+       owner has failed at its allocation waits for no data, and a snoop timeout sets all its
+       agents in the failed mask at once. The
        failed mask shows the agent of an expired wait before its index can be allocated again
        (assertion ``a_reuse_before_fail``), so a late beat finds no wait of its agent at its index
        at any epoch width. Each tracker tells the writeback buffer whether its wait is open, and a
