@@ -90,6 +90,7 @@ module tb_trk_rcv;
   trk_t dout_trk;
   dout_job_t dout_job;
   trk_mask_t dout_done;
+  agent_t dout_agent;
   logic wb_rsv_valid;
   trk_t wb_rsv_trk;
   local_addr_t wb_rsv_addr;
@@ -213,6 +214,7 @@ module tb_trk_rcv;
       .dout_job_o       (dout_job),
       .dout_ready_i     (1'b1),
       .dout_done_i      (dout_done),
+      .dout_agent_i     (dout_agent),
       .wb_rsv_valid_o   (wb_rsv_valid),
       .wb_rsv_trk_o     (wb_rsv_trk),
       .wb_rsv_addr_o    (wb_rsv_addr),
@@ -223,6 +225,8 @@ module tb_trk_rcv;
       .wb_poison_trk_o  (wb_poison_trk),
       .wb_data_i        ('0),
       .wb_clean_i       ('0),
+      .din_open_o       (),
+      .wait_expired_o   (),
       .failed_mask_i    (failed_mask),
       .timeout_cycles_i (16'd0),
       .rsp_out_valid_o  (rsp_out_valid),
@@ -432,6 +436,7 @@ module tb_trk_rcv;
   mem_log_t poison_seen[$];
   mem_log_t reads[$];
   mem_log_t douts_done[$];
+  agent_t dout_dests[$];
   typedef struct {
     int unsigned when;
     trk_t        trk;
@@ -479,10 +484,12 @@ module tb_trk_rcv;
       if (dout_valid) begin
         dout_seen.push_back('{cycle, dout_trk, dout_job});
         douts_done.push_back('{cycle + 2, dout_trk, '0});
+        dout_dests.push_back(dout_job.dest);
         acks.push_back('{cycle + AckDelay, dout_job.htag.idx});
       end
       if (douts_done.size() > 0 && douts_done[0].when <= cycle) begin
         dout_done[douts_done[0].trk] <= 1'b1;
+        dout_agent <= dout_dests.pop_front();
         void'(douts_done.pop_front());
       end
       // The snoop unit passes a COMP_ACK only to an index that waits for one, and an error
