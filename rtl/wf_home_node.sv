@@ -168,8 +168,7 @@ module wf_home_node
   agent_t                                qry_owner;
   logic                                  qry_owner_dirty;
   logic          [15:0]                  snoop_timeout_cycles;
-  logic                                  agent_fail_valid;
-  agent_t                                agent_fail;
+  agent_mask_t                           agent_fail;
   logic                                  snoop_err_valid;
   err_evt_t                              snoop_err;
 
@@ -195,6 +194,8 @@ module wf_home_node
   trk_t                                  wb_poison_trk;
   trk_mask_t                             wb_data;
   trk_mask_t                             wb_clean;
+  trk_mask_t                             din_open;
+  trk_mask_t                             wait_expired;
   logic                                  mem_err_valid;
   err_evt_t                              mem_err;
   logic                                  trk_err_valid;
@@ -321,6 +322,7 @@ module wf_home_node
     .dout_job_o        (dout_job),
     .dout_ready_i      (dout_ready),
     .dout_done_i       (dout_done),
+    .dout_agent_i      (dat_out_o.dest),
     .wb_rsv_valid_o    (wb_rsv_valid),
     .wb_rsv_trk_o      (wb_rsv_trk),
     .wb_rsv_addr_o     (wb_rsv_addr),
@@ -331,6 +333,8 @@ module wf_home_node
     .wb_poison_trk_o   (wb_poison_trk),
     .wb_data_i         (wb_data),
     .wb_clean_i        (wb_clean),
+    .din_open_o        (din_open),
+    .wait_expired_o    (wait_expired),
     .failed_mask_i     (failed_mask),
     .timeout_cycles_i  (snoop_timeout_cycles),
     .rsp_out_valid_o   (rsp_out_valid_o),
@@ -410,7 +414,6 @@ module wf_home_node
     .qry_owner_valid_o (qry_owner_valid),
     .qry_owner_o       (qry_owner),
     .qry_owner_dirty_o (qry_owner_dirty),
-    .agent_fail_valid_o(agent_fail_valid),
     .agent_fail_o      (agent_fail),
     .err_valid_o       (snoop_err_valid),
     .err_o             (snoop_err),
@@ -452,6 +455,8 @@ module wf_home_node
     .wb_poison_trk_i   (wb_poison_trk),
     .wb_data_o         (wb_data),
     .wb_clean_o        (wb_clean),
+    .din_open_i        (din_open),
+    .wait_expired_i    (wait_expired),
     .m_axi_arvalid_o   (m_axi_arvalid_o),
     .m_axi_arready_i   (m_axi_arready_i),
     .m_axi_arid_o      (m_axi_arid_o),
@@ -516,7 +521,6 @@ module wf_home_node
     .sf_write_i             (sf_write),
     .snoop_timeout_cycles_o (snoop_timeout_cycles),
     .failed_mask_o          (failed_mask),
-    .agent_fail_valid_i     (agent_fail_valid),
     .agent_fail_i           (agent_fail),
     .pipe_err_valid_i       (pipe_err_valid),
     .pipe_err_i             (pipe_err),
