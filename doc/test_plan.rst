@@ -227,17 +227,21 @@ Errors, timeouts and recovery
        ``timeout_query``
    * - Writeback data and COMP_ACK timeouts
      - ``top_timeout_wb_data``, ``top_timeout_binv_data``, ``top_timeout_comp_ack``,
-       ``top_timeout_comp_ack_own``
+       ``top_timeout_comp_ack_own``, ``top_wb_beat_expiry``, ``top_cack_dat_credit_stall``
      - ``timeout_wb_data``, ``timeout_binv_data``, ``timeout_comp_ack_cw``,
-       ``timeout_comp_ack_tracker``
-   * - Failed requester, failed owner
-     - ``top_failed_requester``, ``top_failed_owner``, ``top_fail_random``,
-       ``top_ack_fail_fwd``, ``top_binv_answer_after_fail``
-     - ``cg_protocol.row.gets_other_failed``, ``cg_protocol.row.getx_other_failed``
-   * - Dropped responses, COMP_ACK and DAT-in source checks
+       ``timeout_comp_ack_tracker``, ``race.wb_beat_pre_expiry``, ``race.wb_beat_at_expiry``,
+       ``race.wb_beat_post_expiry``, ``race.cack_wait_dat_credit_stall``
+   * - Failed requester (refused read or PUTX), failed owner
+     - ``top_failed_requester``, ``top_late_wb_beat_wrap``, ``top_failed_owner``,
+       ``top_fail_random``, ``top_ack_fail_fwd``, ``top_binv_answer_after_fail``
+     - ``cg_protocol.row.gets_other_failed``, ``cg_protocol.row.getx_other_failed``,
+       ``race.putx_failed_refused``
+   * - Dropped responses, COMP_ACK and DAT-in source checks, late flits after an epoch wrap
      - ``top_timeout_*`` (late answers), ``top_comp_ack_wrap``, ``top_cack_unexpected``,
-       ``top_dat_in_wrong_agent``
-     - ``race.fail_before_ack_fwd``, ``race.binv_data_after_other_fail``
+       ``top_dat_in_wrong_agent``, ``top_cack_wrap_same_agent``, ``top_late_wb_beat_wrap``
+     - ``race.fail_before_ack_fwd``, ``race.binv_data_after_other_fail``,
+       ``race.cack_late_epoch_match``, ``race.cack_wait_skipped_failed``,
+       ``race.late_beat_epoch_match``
    * - Filter ECC by word kind
      - ``top_ce_words``, ``top_ue_state_m_line``, ``top_ue_tag_one``, ``top_ue_tag_two``,
        ``top_lost_count``, ``top_dmg_random_*``
@@ -318,13 +322,21 @@ that show each row's case was reached are:
      - ``alloc_error``
    * - 34
      - none; ``top_dat_in_wrong_agent`` checks the DAT-in source at the ports
-   * - 38, 41
+   * - 38
      - none; ``top_cack_unexpected`` and ``top_comp_ack_wrap`` check the COMP_ACK drops at the
        registers
-   * - 39, 40
+   * - 39
+     - ``timeout_comp_ack_cw``, ``credit_dat_out_empty``, ``race.cack_wait_dat_credit_stall``
+       (``top_cack_dat_credit_stall``)
+   * - 40
      - ``timeout_comp_ack_cw``, ``credit_dat_out_empty``
+   * - 41
+     - ``race.cack_late_epoch_match``, ``race.cack_wait_skipped_failed``
+       (``top_cack_wrap_same_agent``)
    * - 42
-     - ``timeout_wb_data``, ``timeout_binv_data``
+     - ``timeout_wb_data``, ``timeout_binv_data``, ``race.late_beat_epoch_match``,
+       ``race.putx_failed_refused`` (``top_late_wb_beat_wrap``), ``race.wb_beat_pre_expiry``,
+       ``race.wb_beat_at_expiry``, ``race.wb_beat_post_expiry`` (``top_wb_beat_expiry``)
    * - 43
      - none (no test yet)
 

@@ -103,6 +103,7 @@ typedef struct line_s {
   int poison_allowed;
   int last_read_valid;
   uint64_t last_read_token;
+  int wb_late; /* writeback data came at least one bound after WB_GO */
   int last_read_poison;
   /* agent copies */
   uint8_t st[MAX_AGENTS];
@@ -183,6 +184,7 @@ static int dat_in_poison[MAX_HTAG], dat_in_valid[MAX_HTAG], dat_in_src[MAX_HTAG]
 static long open_requests = 0, open_binvs = 0, open_queries = 0;
 static uint64_t dead_mask = 0;
 static uint64_t failed_mask = 0; /* agents the testbench has seen in FAILED */
+static long wait_bound = 0;      /* SNP_TIMEOUT as written, 0 for none */
 static long fail_reads_err = 0, fail_reads_served = 0, fail_reads_required = 0;
 static long silent_victims = 0; /* victims of failed holders, written poisoned without BINV */
 static int recovery_any = 0;    /* filter errors land where the testbench cannot tell */
@@ -250,9 +252,18 @@ static uint64_t line_tag(uint64_t line) {
 
 static uint64_t live(uint64_t mask) { return mask & ~dead_mask; }
 
-/* A read from an agent that has stopped answering may reach admission before or after the home
-   fails the agent, so either the normal completion or the error completion is taken. */
-static int fail_read(req_t *q) { return !q->misrouted && q->op != OP_PUTX && (q->dead || q->must_err); }
+/* A request from an agent that has stopped answering may reach admission before or after the
+   home fails the agent, so either the normal completion or the error completion is taken. */
+static int fail_read(req_t *q) { return !q->misrouted && (q->dead || q->must_err); }
+
+static int agent_failed(int agent) { return (int)(((dead_mask | failed_mask) >> agent) & 1); }
+
+/* A writeback-data wait of the line is open, so its expiry may write the line poisoned. */
+static int wb_wait_open(line_t *l) {
+  for (int h = 0; h < MAX_HTAG; h++)
+    if (cpl_map[h] && cpl_map[h]->ln == l && cpl_map[h]->exp_cpl == CPL_WB_GO) return 1;
+  return 0;
+}
 
 /* LINE TABLE */
 static size_t hash_line(uint64_t a) { return (size_t)((a * 0x9E3779B97F4A7C15ULL) >> 20); }
@@ -554,6 +565,7 @@ static void start(req_t *q, long cycle) {
       fail(cycle, l->addr, "%s from agent %d missed in a set with a LOST way without a QUERY", op_names[q->op],
            q->agent);
     l->query_done = 0;
+    l->wb_late = 0;
     if (l->binv_done >= 0 && l->binv_done >= l->binv_started && q->arrive <= l->binv_started) row_count[ROW_VICTIM_RACE]++;
     /* Each class keeps arrival order; a PUTX may pass reads stalled in the other class. A read
        from a failed agent may have had its error completion at admission, so passing it is an
@@ -636,6 +648,7 @@ WF_DPI void ref_reset(void) {
   open_queries = 0;
   dead_mask = 0;
   failed_mask = 0;
+  wait_bound = 0;
   fail_reads_err = fail_reads_served = fail_reads_required = 0;
   silent_victims = 0;
   if (lost_ways) memset(lost_ways, 0, sizeof(int) * (size_t)sf_sets);
@@ -757,7 +770,8 @@ WF_DPI void ref_mem_write(long long cycle, long long line, long long token, int 
   line_t *l = find_line((uint64_t)line, 1);
   note("c%lld mem write 0x%llx token %016llx poison %d", cycle, line, token, poison);
   if (poison) {
-    if (!l->poison_allowed) fail(cycle, l->addr, "memory write with poison, no poisoned data or error reached the line");
+    if (!l->poison_allowed && !l->wb_late && !wb_wait_open(l))
+      fail(cycle, l->addr, "memory write with poison, no poisoned data or error reached the line");
     l->mem_poison = 1;
     /* A victim whose holders have all failed gets no BINV, so its poisoned write is the only
        sign that the entry left the filter. */
@@ -803,7 +817,7 @@ WF_DPI void ref_port_req(long long cycle, int agent, int op, long long line, int
   q->exp_cpl = -1;
   q->phase = PH_ARRIVED;
   q->dead = (int)((dead_mask >> agent) & 1); /* sent before the agent failed, no COMP_ACK follows */
-  q->must_err = !q->misrouted && op != OP_PUTX && ((failed_mask >> agent) & 1);
+  q->must_err = !q->misrouted && ((failed_mask >> agent) & 1);
   q->next = by_agent_txn[agent][txn];
   by_agent_txn[agent][txn] = q;
   if (q->ln) {
@@ -988,6 +1002,10 @@ WF_DPI void ref_port_rsp_in(long long cycle, int op, int src, int htag) {
   if ((dead_mask >> src) & 1) return;
   if (op == RSP_COMP_ACK) {
     req_t *q = cpl_map[htag];
+    if ((!q || q->agent != src) && ((failed_mask >> src) & 1)) {
+      note("c%lld COMP_ACK of failed agent %d with home tag 0x%x dropped", cycle, src, htag);
+      return;
+    }
     if (!q || q->agent != src) {
       fail(cycle, 0, "COMP_ACK from agent %d with home tag 0x%x matches no completion", src, htag);
       return;
@@ -1047,7 +1065,7 @@ static void fail_error_start(req_t *q, long cycle) {
   q->start = cycle;
   q->fail_err = 1;
   unlink_waiting(q);
-  expect(q, ROW_ERR_FAILED, -1, 0, 0, CPL_ERR_DAT, GR_I);
+  expect(q, ROW_ERR_FAILED, -1, 0, 0, q->op == OP_PUTX ? CPL_WB_ERR : CPL_ERR_DAT, GR_I);
   fail_reads_err++;
   if (q->must_err) fail_reads_required++;
   note("c%ld error completion a%d txn %d %s line 0x%llx from a failed agent", cycle, q->agent, q->txn,
@@ -1105,8 +1123,25 @@ WF_DPI void ref_port_rsp_out(long long cycle, int op, int dest, int txn, int hta
     fail(cycle, 0, "RSP out op %d to agent %d txn %d, which has no open request", op, dest, txn);
     return;
   }
+  /* A PUTX admitted after its agent failed is refused without a lookup. One admitted before is
+     looked up, and gets WB_ERR in place of WB_GO once its agent has failed, with the line then
+     written poisoned. */
+  if (op == RSPO_WB_ERR && !q->misrouted) {
+    if (q->must_err && q->phase == PH_ARRIVED) {
+      fail_error_start(q, cycle);
+    } else if (q->dead || agent_failed(q->agent)) {
+      if (q->phase == PH_ARRIVED) start(q, cycle);
+      if (q->exp_cpl == CPL_WB_GO) {
+        q->exp_cpl = CPL_WB_ERR;
+        if (q->ln) q->ln->poison_allowed = 1;
+      }
+    } else {
+      fail(cycle, q->line, "WB_ERR for a PUTX with good address from agent %d, which has not failed", dest);
+    }
+  }
   check_complete(q, cycle, op, grant, htag);
-  if (q->dead) {
+  /* No wait starts on an agent that has failed. */
+  if (q->dead || (op != RSPO_WB_GO && agent_failed(q->agent))) {
     release(q, cycle);
   } else if (op == RSPO_COMP || op == RSPO_COMP_UPG || op == RSPO_WB_GO) {
     if (cpl_map[htag]) fail(cycle, q->line, "completion reuses home tag 0x%x still waiting for its acknowledgement", htag);
@@ -1169,7 +1204,7 @@ WF_DPI void ref_port_dat_out(long long cycle, int dest, int txn, int htag, int b
   q->beats++;
   if (q->beats == 2) {
     if (q->ln && !q->fail_err) q->ln->last_read_valid = 0;
-    if (grant == GR_I || error || q->dead) {
+    if (grant == GR_I || error || q->dead || agent_failed(q->agent)) {
       release(q, cycle);
     } else {
       if (cpl_map[htag]) fail(cycle, q->line, "completion reuses home tag 0x%x still waiting for its acknowledgement", htag);
@@ -1198,8 +1233,13 @@ WF_DPI void ref_port_dat_in(long long cycle, int src, int htag, int beat, int po
   binv_t *b = snp_map[htag].kind == 2 ? snp_map[htag].binv : NULL;
   if (q && q->exp_cpl == CPL_WB_GO && q->agent == src) {
     l = q->ln;
+    /* A beat of the last cycles before the bound may already meet the expiry. */
+    if (wait_bound && cycle - q->complete >= wait_bound - 4) l->wb_late = 1;
   } else if (b && ((b->mask >> src) & 1)) {
     l = b->ln;
+  } else if ((failed_mask >> src) & 1) {
+    note("c%lld DAT in of failed agent %d with home tag 0x%x dropped", cycle, src, htag);
+    return;
   } else {
     fail(cycle, 0, "DAT in from agent %d with home tag 0x%x matches no WB_GO or BINV_DATA", src, htag);
     return;
@@ -1270,6 +1310,24 @@ WF_DPI void ref_agent_dead(long long cycle, int agent) {
 /* The testbench has seen the agent in FAILED: its reads that reach the home from now on are
    admitted after the failure and get the error completion. */
 WF_DPI void ref_agent_failed(int agent) { failed_mask |= bit(agent); }
+
+/* The testbench has seen the waits of the agent expire: each is released, and a line whose
+   writeback data never came may be written poisoned. */
+WF_DPI void ref_waits_expired(long long cycle, int agent) {
+  for (int t = 0; t < MAX_TXN; t++) {
+    req_t *r = by_agent_txn[agent][t];
+    while (r) {
+      req_t *n = r->next;
+      if (r->phase == PH_COMPLETED) {
+        if (r->exp_cpl == CPL_WB_GO && r->ln) r->ln->poison_allowed = 1;
+        release(r, (long)cycle);
+      }
+      r = n;
+    }
+  }
+}
+
+WF_DPI void ref_wait_bound(int cycles) { wait_bound = cycles; }
 
 /* 0: error completions, 1: of those, reads that arrived after FAILED showed the agent, 2: served normally */
 WF_DPI int ref_fail_reads(int kind) {

@@ -239,7 +239,8 @@ class wf_tb_agent;
     p.op = op;
     p.line = line;
     p.issued = now;
-    p.error_expected = op > 3'd3 || line_slice(line) != slice;
+    // A PUTX from an agent the home has failed is refused like a misrouted one.
+    p.error_expected = op > 3'd3 || line_slice(line) != slice || (op == 3'(REQ_PUTX) && hw_failed);
     p.store_after = store_after;
     pend[txn] = p;
     busy[line] = txn;

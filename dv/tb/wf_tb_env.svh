@@ -49,8 +49,29 @@ class wf_tb_env;
     CMD_RESET,
     CMD_INJ_PERIOD_CHECK,
     CMD_HOOK,
-    CMD_HOOK_CHECK
+    CMD_HOOK_CHECK,
+    CMD_PARK,
+    CMD_UNPARK,
+    CMD_CREDIT_HOLD,
+    CMD_EPOCH_FILL,
+    CMD_EXPIRED,
+    CMD_EXPECT_LATE_HTAG,
+    CMD_EXPECT_NOWHERE,
+    CMD_EXPECT_BEAT_GAP,
+    CMD_WB_OUTCOME,
+    CMD_WB_SUMMARY
   } cmd_e;
+
+  // Flits of CMD_PARK, CMD_UNPARK and CMD_CREDIT_HOLD
+  typedef enum int {
+    PARK_DAT,  // DAT-in beats
+    PARK_ACK  // COMP_ACK
+  } park_e;
+
+  typedef enum int {
+    HOLD_SNP,
+    HOLD_DAT_OUT
+  } hold_e;
 
   // Fields of CMD_SCAN_EXPECT
   typedef enum int {
@@ -233,6 +254,24 @@ class wf_tb_env;
   home_tag_t   hook_htag;
   logic [31:0] hook_src;  // CAP_SRC of the hook's flit: home index and agent
 
+  // LATE FLITS AND EPOCHS
+  int          seen_epoch          [int];  // last epoch seen on a flit, by home index
+  home_tag_t   last_htag_to        [int];  // of the last RSP out or DAT out, by agent
+  longint      beat_at             [int];  // DAT-out beats to an agent, 2 * agent + beat
+  home_tag_t   late_htag           [2];  // of the parked DAT-in beats and COMP_ACK
+  bit          late_valid          [2];
+  longint unsigned late_token;
+  int          fill_count;
+  int          fill_gap;
+  int          fill_tag;
+  bit          outcome_started;
+  longint unsigned wb_token;
+  int          wb_offset;
+  int          wb_last_rank;
+  int          wb_first_expired;
+  int          wb_ranks            [3];
+  string       wb_list;
+
   // RANDOM RUNS WITH DAMAGE, A FAILING AGENT AND THE THROUGHPUT TARGETS
   typedef enum int {
     RS_TRAFFIC,
@@ -397,6 +436,15 @@ class wf_tb_env;
     inj_queries = 0;
     hook_armed = 0;
     hook_fired = 0;
+    late_valid = '{0, 0};
+    fill_count = 0;
+    fill_gap = 0;
+    fill_tag = 5000;
+    outcome_started = 0;
+    wb_last_rank = 0;
+    wb_first_expired = -1;
+    wb_ranks = '{0, 0, 0};
+    wb_list = "";
     now = 0;
     test_ok = build_random(test) || build(test);
   endfunction
@@ -820,7 +868,10 @@ class wf_tb_env;
                      c.value[0]
                      ));
         end
-        CMD_APB_WRITE: apb.write(c.addr, c.data, c.strb, c.err);
+        CMD_APB_WRITE: begin
+          apb.write(c.addr, c.data, c.strb, c.err);
+          if (c.addr == RegSnpTimeout) ref_wait_bound(int'(c.data));
+        end
         CMD_APB_READ: apb.read_check(c.addr, c.data, c.mask, c.err, 3'(c.value));
         CMD_APB_IDLE: if (!apb.idle()) return;
         CMD_APB_MIN, CMD_NOTE_REG, CMD_POLL, CMD_APB_EXPECT: begin
@@ -1021,6 +1072,71 @@ class wf_tb_env;
             check(int'(hook_htag.idx) < NumTrk, $sformatf(
                   "completion sent with home index %0d, a tracker's own", hook_htag.idx));
         end
+        CMD_PARK: begin
+          // value: DAT-in beats due this many cycles after WB_GO, 0 to keep them parked
+          if (park_e'(c.op) == PARK_DAT) begin
+            fabric.park_dat_agent = c.agent;
+            fabric.park_dat_offset = c.value;
+            wb_offset = c.value;
+            if (agents[c.agent].copies.exists(c.line))
+              wb_token = agents[c.agent].copies[c.line].token;
+          end else begin
+            fabric.park_ack_agent = c.agent;
+            fabric.park_ack_count = c.value;
+          end
+        end
+        CMD_UNPARK:
+        if (park_e'(c.op) == PARK_DAT) fabric.unpark_dat();
+        else fabric.unpark_ack();
+        CMD_CREDIT_HOLD:
+        if (hold_e'(c.op) == HOLD_SNP) fabric.hold_snp_credits = c.value[0];
+        else fabric.hold_dat_out_credits = c.value[0];
+        CMD_EPOCH_FILL: if (!epoch_fill(c)) return;
+        CMD_EXPIRED: ref_waits_expired(now, c.agent);
+        CMD_EXPECT_LATE_HTAG:
+        if (!late_valid[c.op] || !last_htag_to.exists(c.agent))
+          tb_error(now, $sformatf("no late flit or no completion to agent %0d to compare", c.agent));
+        else
+          check(last_htag_to[c.agent] == late_htag[c.op], $sformatf(
+                "completion to agent %0d has home index %0d epoch %0d, the late flit index %0d epoch %0d",
+                c.agent,
+                last_htag_to[c.agent].idx,
+                last_htag_to[c.agent].epoch,
+                late_htag[c.op].idx,
+                late_htag[c.op].epoch
+                ));
+        CMD_EXPECT_NOWHERE:
+        foreach (mem.content[l])
+        if (l != c.line && mem.content[l][63:0] == late_token)
+          tb_error(now, $sformatf("line %h holds the late writeback data of line %h", l, c.line));
+        CMD_EXPECT_BEAT_GAP:
+        if (!beat_at.exists(2 * c.agent) || !beat_at.exists(2 * c.agent + 1))
+          tb_error(now, $sformatf("no DAT out to agent %0d", c.agent));
+        else
+          check(beat_at[2*c.agent+1] - beat_at[2*c.agent] >= c.value, $sformatf(
+                "DAT-out beats to agent %0d %0d cycles apart, expected at least %0d",
+                c.agent,
+                beat_at[2*c.agent+1] - beat_at[2*c.agent],
+                c.value
+                ));
+        CMD_WB_OUTCOME: begin
+          if (!outcome_started) begin
+            outcome_started = 1;
+            apb.read(RegFailedLo);
+            apb.read(RegFailedHi);
+            apb.read(reg_count(ClsDatDrop));
+            apb.read(reg_count(ClsTimeout));
+          end
+          if (!apb.idle()) return;
+          outcome_started = 0;
+          if (wb_outcome(c)) begin
+            reset_request   = 1;
+            first_req_valid = 0;
+            void'(script.pop_front());
+            return;
+          end
+        end
+        CMD_WB_SUMMARY: wb_summary(c.value);
         CMD_LATENCY_AR: check_latency("filter miss to ARVALID", mon.last_req_ar);
         CMD_LATENCY_SNP: check_latency("filter hit to SNP", mon.last_req_snp);
         CMD_REGS: begin
@@ -1167,6 +1283,128 @@ class wf_tb_env;
                     ));
   endfunction
 
+  // EPOCHS AND LATE FLITS
+  function void watch_htags(const ref dut_out_t o);
+    if (o.snp_valid) seen_epoch[int'(o.snp.htag.idx)] = int'(o.snp.htag.epoch);
+    if (o.rsp_out_valid) begin
+      seen_epoch[int'(o.rsp_out.htag.idx)] = int'(o.rsp_out.htag.epoch);
+      last_htag_to[int'(o.rsp_out.dest)] = o.rsp_out.htag;
+      if (o.rsp_out.op == RSPO_WB_GO && int'(o.rsp_out.dest) == fabric.park_dat_agent)
+        fabric.park_dat_base = now;
+    end
+    if (o.dat_out_valid) begin
+      seen_epoch[int'(o.dat_out.htag.idx)] = int'(o.dat_out.htag.epoch);
+      last_htag_to[int'(o.dat_out.dest)] = o.dat_out.htag;
+      beat_at[2*int'(o.dat_out.dest)+int'(o.dat_out.beat)] = now;
+    end
+    if (fabric.parked_dat.size() != 0) begin
+      late_valid[int'(PARK_DAT)] = 1;
+      late_htag[int'(PARK_DAT)] = fabric.parked_dat[0].flit.htag;
+      late_token = beat_token(fabric.parked_dat[0].flit.data, fabric.parked_dat[0].flit.beat);
+    end
+    if (fabric.parked_ack.size() != 0) begin
+      late_valid[int'(PARK_ACK)] = 1;
+      late_htag[int'(PARK_ACK)] = fabric.parked_ack[0].flit.htag;
+    end
+  endfunction
+
+  // Requests of a filler agent to new lines, one at a time in a quiet slice, until the home index
+  // of the parked flit has shown the epoch that many steps past the flit's own. Kind PARK_DAT
+  // fills a tracker with PUTX (its WB_STALE names the tracker), PARK_ACK a completion-wait entry
+  // with GETS.
+  function bit epoch_fill(cmd_t c);
+    int target;
+    int idx;
+    if (!late_valid[c.op]) begin
+      tb_error(now, "epoch fill with no parked flit");
+      return 1;
+    end
+    idx = int'(late_htag[c.op].idx);
+    target = (int'(late_htag[c.op].epoch) + c.value) % 4;
+    if (!agents[c.agent].idle() || !fabric.idle() || !mem.idle() || outputs_busy) begin
+      fill_gap = 0;
+      return 0;
+    end
+    fill_gap++;
+    if (fill_gap < 20) return 0;
+    if (seen_epoch.exists(idx) && seen_epoch[idx] == target) begin
+      notes.push_back($sformatf(
+                      "home index %0d reached epoch %0d after %0d filler requests", idx, target,
+                      fill_count));
+      fill_count = 0;
+      fill_gap = 0;
+      return 1;
+    end
+    if (fill_count >= 8) begin
+      tb_error(now, $sformatf("home index %0d did not reach epoch %0d in %0d requests", idx, target,
+                              fill_count));
+      fill_count = 0;
+      fill_gap = 0;
+      return 1;
+    end
+    fill_tag++;
+    if (!agents[c.agent].issue_raw(park_e'(c.op) == PARK_DAT ? 3'(REQ_PUTX) : 3'(REQ_GETS),
+                                   ln(fill_tag, 200 + fill_tag % 16), 0, 0))
+      tb_error(now, $sformatf("filler request of agent %0d refused", c.agent));
+    fill_count++;
+    fill_gap = 0;
+    return 0;
+  endfunction
+
+  // One writeback of the sweep: the line holds its data and the wait ended normally, or the
+  // wait expired, the line was written poisoned and every beat checked from the expiry on was
+  // dropped. Returns 1 when the agent failed, so that the slice is reset for the next one.
+  function bit wb_outcome(cmd_t c);
+    bit     failed;
+    bit     clean;
+    bit     poisoned;
+    int     drops;
+    int     timeouts;
+    int     rank;
+    logic [63:0] mask;
+    mask = {apb.results[int'(RegFailedHi)], apb.results[int'(RegFailedLo)]};
+    failed = mask[c.agent];
+    drops = int'(apb.results[int'(reg_count(ClsDatDrop))]);
+    timeouts = int'(apb.results[int'(reg_count(ClsTimeout))]);
+    poisoned = mem.poisoned.exists(c.line) && mem.poisoned[c.line];
+    clean = mem.content.exists(c.line) && !poisoned && mem.content[c.line][63:0] == wb_token;
+    rank = -1;
+    if (!failed && drops == 0 && timeouts == 0 && clean) rank = 0;
+    else if (failed && timeouts == 1 && drops == 1 && poisoned) rank = 1;
+    else if (failed && timeouts == 1 && drops == 2 && poisoned) rank = 2;
+    wb_list = {wb_list, $sformatf(" %0d:%s", wb_offset, rank < 0 ? "?" : rank == 0 ? "taken" :
+                                  rank == 1 ? "split" : "dropped")};
+    if (rank < 0) begin
+      tb_error(now, $sformatf(
+               "writeback %0d cycles after WB_GO: failed %0d, timeouts %0d, dropped beats %0d, memory %s",
+               wb_offset,
+               failed,
+               timeouts,
+               drops,
+               poisoned ? "poisoned" : clean ? "holds the data" : "holds other data"
+               ));
+      return failed;
+    end
+    wb_ranks[rank]++;
+    if (rank < wb_last_rank)
+      tb_error(now, $sformatf(
+               "writeback %0d cycles after WB_GO was taken after an earlier one expired", wb_offset));
+    if (rank != 0 && wb_first_expired < 0) wb_first_expired = wb_offset;
+    if (rank > wb_last_rank) wb_last_rank = rank;
+    return failed;
+  endfunction
+
+  function void wb_summary(int bound);
+    notes.push_back($sformatf("writeback outcomes by cycles after WB_GO:%s", wb_list));
+    if (wb_ranks[0] == 0 || wb_ranks[1] + wb_ranks[2] == 0) begin
+      tb_error(now, "the sweep did not straddle the expiry of the writeback wait");
+      return;
+    end
+    // The first beat of an expired wait arrives at most two cycles before it is checked.
+    check(wb_first_expired >= bound - 2 && wb_first_expired <= bound + bound / 4 + 2, $sformatf(
+          "first expired writeback at %0d cycles after WB_GO, bound %0d", wb_first_expired, bound));
+  endfunction
+
   // ONE CLOCK
   function void step(const ref dut_out_t o);
     dut_in_t n;
@@ -1203,6 +1441,7 @@ class wf_tb_env;
     mon.inputs(drv, fabric.rsp_forged, fabric.dat_forged);
     watch_recovery(o);
     watch_hook(o);
+    watch_htags(o);
     fabric.from_home(o);
     mem.sample(o, drv);
     apb.sample(o);

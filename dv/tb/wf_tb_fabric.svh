@@ -73,6 +73,18 @@ class wf_tb_fabric;
   longint        first_credit_cycle;
   int unsigned   snp_after_fail;  // SNP flits checked against the failed-agent mask
 
+  // PARKED FLITS AND HELD CREDITS
+  // Flits of one agent parked outside the queues, so they count as neither sent nor in flight.
+  int                    park_dat_agent;  // -1 for none
+  int                    park_dat_offset;  // cycles after the agent's WB_GO, 0 to keep them
+  longint                park_dat_base;
+  int                    park_ack_agent;
+  int                    park_ack_count;  // COMP_ACKs still to park
+  dat_in_item_t          parked_dat           [$            ];
+  rsp_in_item_t          parked_ack           [$            ];
+  bit                    hold_snp_credits;
+  bit                    hold_dat_out_credits;
+
   // FORGED FLITS
   // Flits that no agent sent, so the model never sees them. The flags follow the last drive.
   logic [RspInLanes-1:0] rsp_forged;
@@ -110,6 +122,27 @@ class wf_tb_fabric;
     snp_after_fail = 0;
     rsp_forged = '0;
     dat_forged = 0;
+    park_dat_agent = -1;
+    park_dat_offset = 0;
+    park_dat_base = 0;
+    park_ack_agent = -1;
+    park_ack_count = 0;
+    parked_dat.delete();
+    parked_ack.delete();
+    hold_snp_credits = 0;
+    hold_dat_out_credits = 0;
+  endfunction
+
+  function void unpark_dat();
+    foreach (parked_dat[k]) dat_in_q.push_back('{due: now, flit: parked_dat[k].flit, forged: 0});
+    parked_dat.delete();
+    park_dat_agent = -1;
+  endfunction
+
+  function void unpark_ack();
+    foreach (parked_ack[k]) rsp_in_q.push_back('{due: now, flit: parked_ack[k].flit, forged: 0});
+    parked_ack.delete();
+    park_ack_count = 0;
   endfunction
 
   function longint due(bit urgent = 0);
@@ -141,10 +174,25 @@ class wf_tb_fabric;
         urgent = ag.req_urgent_q.pop_front();
         req_q.push_back('{due: due(urgent), flit: ag.req_q.pop_front()});
       end
-      while (ag.rsp_q.size() != 0)
-        rsp_in_q.push_back('{due: due(), flit: ag.rsp_q.pop_front(), forged: 0});
-      while (ag.dat_q.size() != 0)
-        dat_in_q.push_back('{due: due(), flit: ag.dat_q.pop_front(), forged: 0});
+      while (ag.rsp_q.size() != 0) begin
+        rsp_in_flit_t f;
+        f = ag.rsp_q.pop_front();
+        if (a == park_ack_agent && park_ack_count > 0 && f.op == RSP_COMP_ACK) begin
+          park_ack_count--;
+          parked_ack.push_back('{due: now, flit: f, forged: 0});
+        end else begin
+          rsp_in_q.push_back('{due: due(), flit: f, forged: 0});
+        end
+      end
+      while (ag.dat_q.size() != 0) begin
+        dat_in_flit_t f;
+        f = ag.dat_q.pop_front();
+        // With an offset the beats go straight to the queue, due that many cycles after WB_GO.
+        if (a == park_dat_agent && park_dat_offset != 0)
+          dat_in_q.push_back('{due: park_dat_base + park_dat_offset, flit: f, forged: 0});
+        else if (a == park_dat_agent) parked_dat.push_back('{due: now, flit: f, forged: 0});
+        else dat_in_q.push_back('{due: due(), flit: f, forged: 0});
+      end
       while (ag.fwd_q.size() != 0) fwd_q.push_back('{due: due(), msg: ag.fwd_q.pop_front()});
     end
   endfunction
@@ -337,12 +385,13 @@ class wf_tb_fabric;
     end
 
     // credits to the home
-    if (snp_to_return > 0 && !(cfg.bp_snp != 0 && rng.chance(cfg.bp_snp))) begin
+    if (snp_to_return > 0 && !hold_snp_credits && !(cfg.bp_snp != 0 && rng.chance(cfg.bp_snp))) begin
       snp_to_return--;
       snp_home_credits++;
       i.snp_crd = 1'b1;
     end
-    if (dat_out_to_return > 0 && !(cfg.bp_dat_out != 0 && rng.chance(cfg.bp_dat_out))) begin
+    if (dat_out_to_return > 0 && !hold_dat_out_credits &&
+        !(cfg.bp_dat_out != 0 && rng.chance(cfg.bp_dat_out))) begin
       dat_out_to_return--;
       dat_out_home_credits++;
       i.dat_out_crd = 1'b1;

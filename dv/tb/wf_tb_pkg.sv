@@ -122,6 +122,11 @@ package wf_tb_pkg;
     int agent
   );
   import "DPI-C" function void ref_agent_failed(int agent);
+  import "DPI-C" function void ref_waits_expired(
+    longint cycle,
+    int agent
+  );
+  import "DPI-C" function void ref_wait_bound(int cycles);
   import "DPI-C" function int ref_fail_reads(int kind);
   import "DPI-C" function void ref_print_fail_reads();
   import "DPI-C" function void ref_sf_unknown(longint line);

@@ -187,6 +187,126 @@ function bit wf_tb_env::build_race(string test);
       expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
       cmd(CMD_DBG_CHECK);
     end
+    "late_wb_beat_wrap": begin
+      // The fabric holds the writeback beats of d past their wait, so d fails and its line is
+      // written poisoned. Fillers bring the tracker round to the epoch of the held beats, and
+      // the PUTX of d that would have taken that epoch is refused. The beats must then be
+      // dropped, not written as the data of another line.
+      line_addr_t kept;
+      kept = ln(3800, 75);
+      apb_w(RegSnpTimeout, 32'd200);
+      req(d, REQ_GETX, line);
+      req(d, REQ_GETX, kept);
+      cmd(CMD_PARK, d, int'(PARK_DAT), line, 0);
+      cmd(CMD_REQ, d, int'(REQ_PUTX), line, 0);
+      poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+      cmd(CMD_MARK_FAILED, d);
+      cmd(CMD_EXPIRED, d);
+      quiet_point();
+      cmd(CMD_EXPECT_MEM_POISON, 0, 0, line);
+
+      // three steps past the expiry, the last one taken by the refused PUTX
+      cmd(CMD_EPOCH_FILL, y, int'(PARK_DAT), '0, 3);
+      req(d, REQ_PUTX, kept);
+      cmd(CMD_EPOCH_FILL, y, int'(PARK_DAT), '0, 0);
+      cmd(CMD_KILL, d);
+      cmd(CMD_UNPARK, 0, int'(PARK_DAT));
+      wait_cycles(50);
+      quiet_point();
+      apb_expect(reg_count(ClsDatDrop), 2);
+      apb_expect(reg_count(ClsReq), 1);
+      apb_expect(reg_cap(ClsReq, 0), 32'h1300_0000, 32'h1F00_0000);
+      apb_expect(reg_cap(ClsReq, 1), d, 32'h3F);
+      apb_expect(reg_count(ClsTimeout), 1);
+      cmd(CMD_EXPECT_MEM_POISON, 0, 0, line);
+      cmd(CMD_EXPECT_NOWHERE, 0, 0, line);
+
+      // a reader of the failed owner's line gets memory data marked poisoned
+      req(r, REQ_GETS, kept, 0);
+      cmd(CMD_EXPECT_POISON, r, 0, kept, 1);
+      expected_errors = (1 << ClsTimeout) | (1 << ClsDatDrop) | (1 << ClsReq);
+      cmd(CMD_DBG_CHECK);
+    end
+    "wb_beat_expiry": begin
+      // Each round writes a line back with both beats held until a set number of cycles after
+      // WB_GO, stepping one cycle at a time across the window in which the wait expires. A
+      // round that fails its agent resets the slice for the next one.
+      int bound;
+      int a;
+      bound = 64;
+      a = 1;
+      for (int offset = bound - 4; offset <= bound + bound / 4 + 4; offset++) begin
+        line_addr_t wb_line;
+        wb_line = ln(3900 + offset, 80 + offset % 16);
+        apb_w(RegSnpTimeout, 32'(bound));
+        req(a, REQ_GETX, wb_line);
+        cmd(CMD_PARK, a, int'(PARK_DAT), wb_line, offset);
+        cmd(CMD_REQ, a, int'(REQ_PUTX), wb_line, 0);
+        wait_cycles(2 * bound);
+        quiet_point();
+        cmd(CMD_WB_OUTCOME, a, 0, wb_line);
+      end
+      req(a, REQ_GETS, ln(3990, 90), 0);
+      cmd(CMD_WB_SUMMARY, 0, 0, '0, bound);
+      cmd(CMD_DBG_CHECK);
+    end
+    "cack_wrap_same_agent": begin
+      // The COMP_ACK of d is held past its wait while a read of d waits for a snoop credit with
+      // its tracker. Fillers bring the completion-wait entry round to the epoch of the held
+      // COMP_ACK, the credit is returned, and the read completes to d on that entry and epoch.
+      // No wait starts, because d has failed, so the late COMP_ACK finds none. The owner of the
+      // read's line has dropped its E copy, so the read completes with memory data, the same
+      // path as the fillers and the first read of d.
+      line_addr_t owned;
+      line_addr_t drained;
+      owned   = ln(3810, 76);
+      drained = ln(3811, 77);
+      apb_w(RegSnpTimeout, 32'd200);
+      req(x, REQ_GETS, owned, 0);
+      cmd(CMD_DROP, x, 0, owned);
+      req(y, REQ_GETX, drained);
+      cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_SNP), '0, 1);
+      req(3, REQ_GETS, drained, 0);
+      cmd(CMD_PARK, d, int'(PARK_ACK), '0, 1);
+      cmd(CMD_REQ, d, int'(REQ_GETS), line, 0);
+      wait_cycles(60);
+      cmd(CMD_REQ, d, int'(REQ_GETS), owned, 0);
+      poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+      cmd(CMD_MARK_FAILED, d);
+      cmd(CMD_KILL, d);
+      cmd(CMD_EPOCH_FILL, 4, int'(PARK_ACK), '0, 3);
+      cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_SNP), '0, 0);
+      quiet_point();
+      cmd(CMD_EXPECT_LATE_HTAG, d, int'(PARK_ACK));
+      cmd(CMD_UNPARK, 0, int'(PARK_ACK));
+      wait_cycles(50);
+      quiet_point();
+      apb_expect(reg_count(ClsRspDrop), 1);
+      apb_expect(reg_count(ClsTimeout), 1);
+      apb_expect(RegFailedLo, 32'(1) << d);
+      req(5, REQ_GETS, owned, 0);
+      expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
+      cmd(CMD_DBG_CHECK);
+    end
+    "cack_dat_credit_stall": begin
+      // With one DAT-out credit held back after the first beat, the second leaves more than the
+      // bound later. The requester acknowledges 150 cycles after it, within the bound.
+      apb_w(RegSnpTimeout, 32'd200);
+      req(r, REQ_GETS, ln(3820, 78), 0);
+      agent_cfg(d, AG_ACK_DELAY, 150);
+      cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_DAT_OUT), '0, 1);
+      cmd(CMD_REQ, d, int'(REQ_GETS), line, 0);
+      wait_cycles(500);
+      cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_DAT_OUT), '0, 0);
+      quiet_point();
+      cmd(CMD_EXPECT_BEAT_GAP, d, 0, '0, 300);
+      cmd(CMD_EXPECT_STATE, d, 0, line, int'(ST_E));
+      apb_expect(RegFailedLo, 0);
+      apb_expect(reg_count(ClsTimeout), 0);
+      apb_expect(reg_count(ClsRspDrop), 0);
+      expect_row("gets_miss");
+      cmd(CMD_DBG_CHECK);
+    end
     "failed_requester": begin
       // A read from an agent already declared failed gets the error completion of a misrouted
       // read and is logged as a REQ error.

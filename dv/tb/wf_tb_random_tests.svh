@@ -315,10 +315,9 @@ function void wf_tb_env::check_fail_reads();
              errors,
              lost
              ));
-  if (errors != 0 && count != 0 && (!location[28] || location[26:24] == 3'(REQ_PUTX) ||
-                                    int'(source[5:0]) != fail_agent))
+  if (errors != 0 && count != 0 && (!location[28] || int'(source[5:0]) != fail_agent))
     tb_error(now, $sformatf(
-             "REQ capture location %h source %h, expected a read from failed agent %0d",
+             "REQ capture location %h source %h, expected a request from failed agent %0d",
              location,
              source,
              fail_agent
