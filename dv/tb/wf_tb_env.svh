@@ -267,7 +267,7 @@ class wf_tb_env;
   bit          outcome_started;
   longint unsigned wb_token;
   int          wb_offset;
-  int          wb_last_rank;
+  int          wb_gap;
   int          wb_first_expired;
   int          wb_ranks            [3];
   string       wb_list;
@@ -441,7 +441,6 @@ class wf_tb_env;
     fill_gap = 0;
     fill_tag = 5000;
     outcome_started = 0;
-    wb_last_rank = 0;
     wb_first_expired = -1;
     wb_ranks = '{0, 0, 0};
     wb_list = "";
@@ -1073,11 +1072,14 @@ class wf_tb_env;
                   "completion sent with home index %0d, a tracker's own", hook_htag.idx));
         end
         CMD_PARK: begin
-          // value: DAT-in beats due this many cycles after WB_GO, 0 to keep them parked
+          // value: DAT-in beats due this many cycles after WB_GO, 0 to keep them parked, and
+          // in bits 31:16 the further delay of the second beat
           if (park_e'(c.op) == PARK_DAT) begin
             fabric.park_dat_agent = c.agent;
-            fabric.park_dat_offset = c.value;
-            wb_offset = c.value;
+            fabric.park_dat_offset = c.value & 16'hFFFF;
+            fabric.park_dat_gap = c.value >> 16;
+            wb_offset = c.value & 16'hFFFF;
+            wb_gap = c.value >> 16;
             if (agents[c.agent].copies.exists(c.line))
               wb_token = agents[c.agent].copies[c.line].token;
           end else begin
@@ -1136,7 +1138,7 @@ class wf_tb_env;
             return;
           end
         end
-        CMD_WB_SUMMARY: wb_summary(c.value);
+        CMD_WB_SUMMARY: wb_summary();
         CMD_LATENCY_AR: check_latency("filter miss to ARVALID", mon.last_req_ar);
         CMD_LATENCY_SNP: check_latency("filter hit to SNP", mon.last_req_snp);
         CMD_REGS: begin
@@ -1353,14 +1355,18 @@ class wf_tb_env;
 
   // One writeback of the sweep: the line holds its data and the wait ended normally, or the
   // wait expired, the line was written poisoned and every beat checked from the expiry on was
-  // dropped. Returns 1 when the agent failed, so that the slice is reset for the next one.
+  // dropped. A beat that arrives before the bound must be taken and one after 1.25 times the
+  // bound dropped, with two cycles of slack for the check. Returns 1 when the agent failed, so
+  // that the slice is reset for the next writeback.
   function bit wb_outcome(cmd_t c);
-    bit     failed;
-    bit     clean;
-    bit     poisoned;
-    int     drops;
-    int     timeouts;
-    int     rank;
+    bit          failed;
+    bit          clean;
+    bit          poisoned;
+    int          drops;
+    int          timeouts;
+    int          rank;
+    int          second;
+    int          latest;
     logic [63:0] mask;
     mask = {apb.results[int'(RegFailedHi)], apb.results[int'(RegFailedLo)]};
     failed = mask[c.agent];
@@ -1368,6 +1374,8 @@ class wf_tb_env;
     timeouts = int'(apb.results[int'(reg_count(ClsTimeout))]);
     poisoned = mem.poisoned.exists(c.line) && mem.poisoned[c.line];
     clean = mem.content.exists(c.line) && !poisoned && mem.content[c.line][63:0] == wb_token;
+    second = wb_offset + (wb_gap == 0 ? 1 : wb_gap);
+    latest = c.value + c.value / 4 + 2;
     rank = -1;
     if (!failed && drops == 0 && timeouts == 0 && clean) rank = 0;
     else if (failed && timeouts == 1 && drops == 1 && poisoned) rank = 1;
@@ -1376,8 +1384,9 @@ class wf_tb_env;
                                   rank == 1 ? "split" : "dropped")};
     if (rank < 0) begin
       tb_error(now, $sformatf(
-               "writeback %0d cycles after WB_GO: failed %0d, timeouts %0d, dropped beats %0d, memory %s",
+               "writeback %0d and %0d cycles after WB_GO: failed %0d, timeouts %0d, dropped beats %0d, memory %s",
                wb_offset,
+               second,
                failed,
                timeouts,
                drops,
@@ -1386,23 +1395,35 @@ class wf_tb_env;
       return failed;
     end
     wb_ranks[rank]++;
-    if (rank < wb_last_rank)
+    if ((rank == 0 && second > latest) || (rank == 1 && (wb_offset > latest || second < c.value - 2))
+        || (rank == 2 && wb_offset < c.value - 2))
       tb_error(now, $sformatf(
-               "writeback %0d cycles after WB_GO was taken after an earlier one expired", wb_offset));
-    if (rank != 0 && wb_first_expired < 0) wb_first_expired = wb_offset;
-    if (rank > wb_last_rank) wb_last_rank = rank;
+               "writeback %0d and %0d cycles after WB_GO with bound %0d: %0d beats dropped",
+               wb_offset,
+               second,
+               c.value,
+               rank
+               ));
+    if (rank != 0 && wb_first_expired < 0) wb_first_expired = rank == 1 ? second : wb_offset;
     return failed;
   endfunction
 
-  function void wb_summary(int bound);
-    notes.push_back($sformatf("writeback outcomes by cycles after WB_GO:%s", wb_list));
-    if (wb_ranks[0] == 0 || wb_ranks[1] + wb_ranks[2] == 0) begin
+  // A sweep must take some writebacks whole and let others expire, and with the beats spread it
+  // must also split one.
+  function void wb_summary();
+    notes.push_back($sformatf(
+                    "writeback outcomes by cycles after WB_GO, second beat %0d cycles later:%s",
+                    wb_gap == 0 ? 1 : wb_gap,
+                    wb_list
+                    ));
+    notes.push_back($sformatf("first dropped beat %0d cycles after WB_GO", wb_first_expired));
+    if (wb_ranks[0] == 0 || wb_ranks[1] + wb_ranks[2] == 0)
       tb_error(now, "the sweep did not straddle the expiry of the writeback wait");
-      return;
-    end
-    // The first beat of an expired wait arrives at most two cycles before it is checked.
-    check(wb_first_expired >= bound - 2 && wb_first_expired <= bound + bound / 4 + 2, $sformatf(
-          "first expired writeback at %0d cycles after WB_GO, bound %0d", wb_first_expired, bound));
+    else if (wb_gap > 1 && wb_ranks[1] == 0)
+      tb_error(now, "no writeback of the sweep had its first beat taken and its second dropped");
+    wb_list = "";
+    wb_ranks = '{0, 0, 0};
+    wb_first_expired = -1;
   endfunction
 
   // ONE CLOCK

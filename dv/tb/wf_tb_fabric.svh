@@ -77,6 +77,7 @@ class wf_tb_fabric;
   // Flits of one agent parked outside the queues, so they count as neither sent nor in flight.
   int                    park_dat_agent;  // -1 for none
   int                    park_dat_offset;  // cycles after the agent's WB_GO, 0 to keep them
+  int                    park_dat_gap;  // further cycles before the second beat
   longint                park_dat_base;
   int                    park_ack_agent;
   int                    park_ack_count;  // COMP_ACKs still to park
@@ -124,6 +125,7 @@ class wf_tb_fabric;
     dat_forged = 0;
     park_dat_agent = -1;
     park_dat_offset = 0;
+    park_dat_gap = 0;
     park_dat_base = 0;
     park_ack_agent = -1;
     park_ack_count = 0;
@@ -189,7 +191,8 @@ class wf_tb_fabric;
         f = ag.dat_q.pop_front();
         // With an offset the beats go straight to the queue, due that many cycles after WB_GO.
         if (a == park_dat_agent && park_dat_offset != 0)
-          dat_in_q.push_back('{due: park_dat_base + park_dat_offset, flit: f, forged: 0});
+          dat_in_q.push_back('{due: park_dat_base + park_dat_offset + (f.beat ? park_dat_gap : 0),
+                               flit: f, forged: 0});
         else if (a == park_dat_agent) parked_dat.push_back('{due: now, flit: f, forged: 0});
         else dat_in_q.push_back('{due: due(), flit: f, forged: 0});
       end

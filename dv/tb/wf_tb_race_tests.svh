@@ -228,26 +228,29 @@ function bit wf_tb_env::build_race(string test);
       cmd(CMD_DBG_CHECK);
     end
     "wb_beat_expiry": begin
-      // Each round writes a line back with both beats held until a set number of cycles after
-      // WB_GO, stepping one cycle at a time across the window in which the wait expires. A
-      // round that fails its agent resets the slice for the next one.
+      // Each round writes a line back with its beats held until a set number of cycles after
+      // WB_GO, stepping one cycle at a time across the window in which the wait expires. The
+      // first sweep sends the beats back to back, the second eight cycles apart so that the
+      // expiry falls between them. A round that fails its agent resets the slice for the next.
       int bound;
       int a;
       bound = 64;
       a = 1;
-      for (int offset = bound - 4; offset <= bound + bound / 4 + 4; offset++) begin
-        line_addr_t wb_line;
-        wb_line = ln(3900 + offset, 80 + offset % 16);
-        apb_w(RegSnpTimeout, 32'(bound));
-        req(a, REQ_GETX, wb_line);
-        cmd(CMD_PARK, a, int'(PARK_DAT), wb_line, offset);
-        cmd(CMD_REQ, a, int'(REQ_PUTX), wb_line, 0);
-        wait_cycles(2 * bound);
-        quiet_point();
-        cmd(CMD_WB_OUTCOME, a, 0, wb_line);
+      for (int gap = 0; gap <= 8; gap += 8) begin
+        for (int offset = bound - 4 - 2 * gap; offset <= bound + bound / 4 + 4; offset++) begin
+          line_addr_t wb_line;
+          wb_line = ln(3900 + offset, 80 + offset % 16);
+          apb_w(RegSnpTimeout, 32'(bound));
+          req(a, REQ_GETX, wb_line);
+          cmd(CMD_PARK, a, int'(PARK_DAT), wb_line, offset | (gap << 16));
+          cmd(CMD_REQ, a, int'(REQ_PUTX), wb_line, 0);
+          wait_cycles(2 * bound);
+          quiet_point();
+          cmd(CMD_WB_OUTCOME, a, 0, wb_line, bound);
+        end
+        cmd(CMD_WB_SUMMARY);
       end
       req(a, REQ_GETS, ln(3990, 90), 0);
-      cmd(CMD_WB_SUMMARY, 0, 0, '0, bound);
       cmd(CMD_DBG_CHECK);
     end
     "cack_wrap_same_agent": begin
