@@ -1125,7 +1125,7 @@ WF_DPI void ref_port_rsp_out(long long cycle, int op, int dest, int txn, int hta
   }
   /* A PUTX admitted after its agent failed is refused without a lookup. One admitted before is
      looked up, and gets WB_ERR in place of WB_GO once its agent has failed, with the line then
-     written poisoned. */
+     written poisoned. Both are logged as REQ errors. */
   if (op == RSPO_WB_ERR && !q->misrouted) {
     if (q->must_err && q->phase == PH_ARRIVED) {
       fail_error_start(q, cycle);
@@ -1134,6 +1134,7 @@ WF_DPI void ref_port_rsp_out(long long cycle, int op, int dest, int txn, int hta
       if (q->exp_cpl == CPL_WB_GO) {
         q->exp_cpl = CPL_WB_ERR;
         if (q->ln) q->ln->poison_allowed = 1;
+        fail_reads_err++;
       }
     } else {
       fail(cycle, q->line, "WB_ERR for a PUTX with good address from agent %d, which has not failed", dest);
