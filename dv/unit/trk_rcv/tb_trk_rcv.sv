@@ -454,6 +454,7 @@ module tb_trk_rcv;
   int unsigned rcv_outputs = 0;
   int unsigned err_events = 0;
   int unsigned err_expected = 0;
+  int unsigned wb_errs = 0;
   err_evt_t ingress_err_seen;
 
   always_comb begin
@@ -519,6 +520,7 @@ module tb_trk_rcv;
         rcv_outputs++;
       end
       if (trk_err_valid || ingress_err_valid) err_events++;
+      if (rsp_out_valid && rsp_out.op == RSPO_WB_ERR && rsp_out.dest == agent_t'(5)) wb_errs++;
       if (ingress_err_valid) ingress_err_seen <= ingress_err;
     end
   end
@@ -719,13 +721,14 @@ module tb_trk_rcv;
     check(find_ar(c) >= 0, "request served");
   endtask
 
-  // A read from a failed agent gets the error completion of a misrouted read and is logged, and
-  // a PUTX from it is served.
+  // A read from a failed agent gets the error completion of a misrouted read and a PUTX from it
+  // gets WB_ERR. Both are refused without a lookup and logged.
   task automatic test_failed_requester();
     local_addr_t e;
     local_addr_t f;
     int unsigned allocs_before;
     int unsigned errors_before;
+    int unsigned wb_errs_before;
     int unsigned since;
     int idx;
     start("read and PUTX from a failed agent");
@@ -757,13 +760,21 @@ module tb_trk_rcv;
           "DAT with error, poison and grant I");
     end
     err_expected++;
-    plans[f] = '{plan_done(CPL_WB_STALE, 0)};
     allocs_before = allocs.size();
+    errors_before = err_events;
+    wb_errs_before = wb_errs;
     send(REQ_PUTX, 5, f);
     drain();
-    check(allocs.size() == allocs_before + 1 && allocs[allocs_before].kind == ALLOC_NEW,
-          "PUTX allocated as a request");
-    check(count_ops(OP_REQ, f) == 1, "PUTX looked up");
+    check(allocs.size() == allocs_before + 1 && allocs[allocs_before].kind == ALLOC_ERROR,
+          "PUTX allocated as an error");
+    check(count_ops(OP_REQ, f) == 0, "PUTX not looked up");
+    check(wb_errs == wb_errs_before + 1, "WB_ERR sent");
+    check(err_events == errors_before + 1, "one error event for the PUTX");
+    check(
+        ingress_err_seen.cls == ERR_REQ && ingress_err_seen.agent == agent_t'(5) &&
+            ingress_err_seen.syndrome[4] && ingress_err_seen.syndrome[2:0] == 3'(REQ_PUTX),
+        "PUTX logged as a REQ error with the failed-requester bit");
+    err_expected++;
     failed_mask = '0;
   endtask
 
