@@ -330,13 +330,21 @@ that show each row's case was reached are:
      - ``alloc_error``
    * - 34
      - none; ``top_dat_in_wrong_agent`` checks the DAT-in source at the ports
-   * - 38, 41
+   * - 38
      - none; ``top_cack_unexpected`` and ``top_comp_ack_wrap`` check the COMP_ACK drops at the
        registers
-   * - 39, 40
+   * - 39
+     - ``timeout_comp_ack_cw``, ``credit_dat_out_empty``, ``race.cack_wait_dat_credit_stall``
+       (``top_cack_dat_credit_stall``)
+   * - 40
      - ``timeout_comp_ack_cw``, ``credit_dat_out_empty``
+   * - 41
+     - ``race.cack_late_epoch_match``, ``race.cack_wait_skipped_failed``
+       (``top_cack_wrap_same_agent``)
    * - 42
-     - ``timeout_wb_data``, ``timeout_binv_data``
+     - ``timeout_wb_data``, ``timeout_binv_data``, ``race.late_beat_epoch_match``,
+       ``race.putx_failed_refused`` (``top_late_wb_beat_wrap``), ``race.wb_beat_pre_expiry``,
+       ``race.wb_beat_at_expiry``, ``race.wb_beat_post_expiry`` (``top_wb_beat_expiry``)
    * - 43
      - none (no test yet)
 
