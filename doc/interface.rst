@@ -21,15 +21,17 @@ request of the same tracker, and a write burst cut after its first W beat would 
 beat from the next write.
 
 Every epoch is 0 after reset, and the home matches a COMP_ACK, snoop answer or DAT-in beat only by
-its htag and source. The fabric's RSP-in and DAT-in paths must therefore be reset together with the
-slice, or drained before ``rst_ni`` is released. A flit of the old epoch delivered after the sweep
-could otherwise be taken by a new wait of the same index, and a writeback beat would then be
-written as another line's data.
+its htag and source. Every fabric path of the slice (REQ, SNP, RSP in, RSP out, DAT in and DAT out)
+must therefore be reset together with the slice, or drained before ``rst_ni`` is released, and the
+fabric then returns its full SNP and DAT-out credit counts as after power-up. An old snoop delivered
+after the sweep would otherwise be answered with an htag that a new allocation of its index
+accepts, an old flit on RSP in or DAT in could be taken by a new wait of the same index, and a
+writeback beat would then be written as another line's data.
 
 While ``rst_ni`` is low, and during the initialization sweep after it, the slice:
 
 * drives no valid on SNP, RSP out, DAT out, AR, AW and W,
-* returns no REQ or DAT-in credits and holds no SNP or DAT-out credits,
+* returns no REQ or DAT-in credits,
 * keeps ``m_axi_rready_o`` and ``m_axi_bready_o`` low,
 * ignores RSP in, DAT in and REQ (the fabric holds no credits, so it sends none),
 * holds ``apb_pready_o`` low, so an APB access started in reset waits until the logic is out of
@@ -48,8 +50,9 @@ it has received a credit.
 The fabric returns its SNP and DAT-out credits to the home in the first cycle out of reset or
 later, and the home accepts them during the sweep. A credit returned earlier, while ``rst_ni`` is
 low or before the second rising edge after it rises, is not counted, because only the synchronized
-reset releases the credit counters. The fabric must hold such a credit back, and the port checks
-of the slice flag it as an error.
+reset releases the credit counters. The fabric must hold such a credit back. A credit returned that
+early fires a simulation assertion of the slice that reset does not disable, and no register
+records it.
 
 Ports
 -----
@@ -203,7 +206,8 @@ The home tag (``htag``) names a tracker (index 0 to 63 / 31) or a completion-wai
 time the home stops waiting on the entry without an answer:
 
 * a wait for COMP_ACK, or for writeback data after WB_GO or BINV_DATA, expires,
-* a PUTX whose agent failed before its WB_GO writes its line poisoned,
+* a PUTX admitted before its agent failed, whose WB_GO is refused with WB_ERR, writes its line
+  poisoned (the WB_ERR carries the epoch from before this advance),
 * a BINV whose owner timed out or had already failed writes its line poisoned,
 * a recovery that found no owner while an agent is failed writes its line poisoned.
 
@@ -322,13 +326,22 @@ Completion at the requester:
   sets ``data_valid`` to 0 when the line is clean (E, or S after an E line was downgraded by
   FWD_S), and then memory is not written. No COMP_ACK.
 * WB_STALE: the agent's copy was taken or downgraded while its PUTX waited. It drops whatever
-  copy it still holds (only a clean S copy is possible) and sends nothing.
+  copy it still holds (only a clean S copy is possible, unless the agent has failed) and sends
+  nothing.
 * WB_ERR: the request was misrouted or refused; the agent keeps its line.
 
 WB_GO, WB_STALE and WB_ERR carry grant I and name the tracker in their htag.
 
 An agent that receives an INV, FWD_X or BINV while its UPG is outstanding goes to I, answers, and
 later receives the UPG's completion as for a GETX (DAT or COMP with grant M).
+
+Forwarded data can reach a requester after the home has completed its request without it, when the
+owner was declared failed and the home sent memory data marked poisoned. A requester that receives
+a DAT from the home with ``poison`` set therefore drops any forwarded data that comes later with
+that transaction id. It does not use that id again for a GETS, GETX or UPG until the slice is reset
+or the late data has come, because the late data would otherwise complete the new request. The
+home cannot filter such data, which goes from agent to agent, and the requester cannot match it by
+htag, because a COMP may carry a completion-wait entry's htag rather than the snoop's.
 
 Protocol
 --------
@@ -536,6 +549,14 @@ it gets WB_ERR instead and no writeback wait starts. The lookup has already take
 agent, so the line is written to memory marked poisoned, and the refusal is logged as a REQ error
 with the failed-requester bit and the line's address.
 
+Such a PUTX can also find at lookup that its agent is no longer the owner, and then gets WB_STALE
+although the agent may still hold the line in M or O. Nothing is logged. This happens when a
+request looked up after the failure skipped the forward to the agent and took memory data marked
+poisoned, or when a recovery left the agent out and wrote the line poisoned. The copy that the
+agent keeps is harmless, because a failed agent is sent no snoop and its requests are refused, so
+the copy never reaches memory or another agent, and the line was already handed on marked
+poisoned.
+
 Failed owners. An agent already failed when a request is looked up counts as timed out wherever it
 is the owner, and is sent no snoop:
 
@@ -549,16 +570,26 @@ is the owner, and is sent no snoop:
   timeout writes the line poisoned only when no answer was QRY_M, QRY_O or QRY_E, because a clean E
   copy equals memory and a dirty owner keeps its data for the replay.
 
-A snoop whose destinations have all failed before it leaves is not sent, and a failed forward
-target or BINV owner then counts as timed out at once.
+An agent that has failed when its snoop leaves is left out of the flit, and a snoop left with no
+destination is not sent. A forward target or BINV owner left out in this way counts as timed out
+without an answer, also when it failed only after the lookup. The snoop then times out as soon as
+every other answer is in or has timed out, and a BINV writes its line to memory marked poisoned.
 
 Dropped responses. A snoop answer is accepted only from an agent that a snoop of that tracker has
 been sent to and that has not answered yet, with the current epoch and an opcode that fits the
 snoop: FWDED or NODATA from a forward target, ACK for INV, ACK or BINV_DATA for BINV, QRY_* for
 QUERY. The failed-agent mask is not part of the check, so a tracker still waiting for the answer of
-an agent declared failed after the snoop was sent takes it, and dirty BINV data that arrives late
-is written normally. Any other snoop answer, and a second copy of one answer in the same cycle, is
-dropped and logged as an RSP_DROP error.
+an agent declared failed by another tracker's timeout takes it, and dirty BINV data that arrives
+late is written normally. Any other snoop answer, and a second copy of one answer in the same cycle,
+is dropped and logged as an RSP_DROP error.
+
+A snoop's timeout is found when the timeout walk takes its tracker. This is the cycle in which its
+timer reaches the bound or later, because the walk takes one expired tracker at a time and the next
+only after the agents of the previous one are logged. An answer checked before that cycle is taken
+as usual, and when it was the last one outstanding no timeout follows. An answer checked in that
+cycle is taken too, and its agent is still declared failed and logged. From the next cycle on the
+tracker no longer waits for any agent of that snoop, so a later answer is dropped and logged as
+RSP_DROP.
 
 A COMP_ACK is accepted when exactly these four checks pass:
 
@@ -576,8 +607,10 @@ COMP_ACK waits. A tracker or completion-wait entry waits for a COMP_ACK after a 
 COMP or a COMP_UPG. The wait and its timer start when the COMP or COMP_UPG flit, or the second DAT
 beat, has left the home, so DAT-out credits that the fabric holds back never count against the
 requester. If the requester is in the failed-agent mask when the completion is sent, no wait starts.
-The tracker or completion-wait entry is then released at once, with no timeout and no log, and its
-epoch does not advance, because the index waits for nothing until its next allocation advances it. A
+The mask is checked in the cycle before a COMP or COMP_UPG is driven on RSP out, and in the cycle
+the second beat of a DAT is driven on DAT out. The tracker or completion-wait entry is then released
+at once with its line, with no timeout and no log, and its epoch does not advance, because the index
+waits for nothing until its next allocation advances it. A
 COMP_ACK that the agent still sends is dropped and logged as RSP_DROP. The wait ends when the first
 COMP_ACK is accepted or when its timer expires, never both. A COMP_ACK is checked one cycle after it
 arrives on RSP in. One checked before the expiry ends the wait, and the expiry is not served. From
@@ -630,9 +663,10 @@ equally acknowledge a completion early.
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
 answer is outstanding, so an agent that has not answered within the bound is declared failed. The
 wait for writeback data starts when WB_GO has left the home, or when the BINV_DATA answer has been
-taken and every other answer to the BINV is in. The waits for writeback data and for COMP_ACK count
-in quarters of the bound and expire between one and 1.25 times the bound after they start. A bound
-of 0 disables every timeout.
+taken and every other answer to the BINV is in or has timed out. The waits for writeback data and
+for COMP_ACK count ticks of P cycles, where P is the bound divided by 4 and rounded down, or 1 for a
+bound of 1 to 3. A wait expires five ticks after it starts, between 4P + 1 and 5P cycles, which is
+between one and 1.25 times a bound that is a multiple of 4. A bound of 0 disables every timeout.
 
 Filter errors. A single-bit error is corrected, written back corrected and counted. Each set has a
 parity word beside its tag words. It holds the XOR of the tag word (valid, lost and tag) of every

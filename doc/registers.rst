@@ -82,7 +82,7 @@ c   Class          Event
 4   TIMEOUT        snoop, writeback-data or COMP_ACK timeout
 5   AXI_RD         AXI read error response
 6   AXI_WR         AXI write error response
-7   DAT_DROP       DAT-in beat for a stale or unknown home tag dropped
+7   DAT_DROP       DAT-in beat dropped (not accepted by any writeback wait)
 8   DAT_POISON     poisoned writeback data received
 === ============== ===============================================================
 
@@ -275,7 +275,18 @@ First-error capture
 -------------------
 
 Five units report errors (filter pipeline, request ingress, snoop unit, memory path and tracker
-table), each at most one event per cycle. An event of class c whose ERR_STATUS bit is clear sets
+table), each at most one event per cycle. Where a unit has several events in one cycle, each source
+in it holds its own event and the unit passes them on one per cycle:
+
+* the snoop unit has three sources, the timeout walk and the two RSP-in lanes, so two dropped
+  answers in one cycle are both logged,
+* the memory path has three, the AXI read errors, DAT-in beats and AXI write errors,
+* the tracker table serves one expired wait or refused WB_GO per cycle, and the others wait for
+  their turn.
+
+The timeout walk and the tracker table wait until their event is taken and lose none. An event of
+an RSP-in lane or of the memory path that finds its source still holding an earlier event is lost
+(see Recoveries and lost events). An event of class c whose ERR_STATUS bit is clear sets
 the bit and loads the capture block of class c. While the bit is set, further events of that class
 leave the capture unchanged and set ERR_OVERFLOW[c]. This includes an event in the same cycle as
 the W1C write that clears the status bit, because a new event wins over the clear. When two units
@@ -291,9 +302,15 @@ capture, and adds up to five events in one cycle. It saturates at 0xFFFF_FFFF.
 Software clears a counter by writing 1 to its bit of CNT_CLEAR. This holds for ERR_COUNT, INJ_COUNT,
 SCRUB_PASSES, RCV_COUNT and EVT_LOST alike. The clear takes effect in the access phase of the write
 (the cycle in which PSEL, PENABLE and PREADY are high). It removes the count that the register shows
-in that cycle, and every event not yet in that count is counted after the clear. An event that
-meets the clear is therefore never lost, and a single one leaves the counter at 1. A read whose
-setup phase follows the write returns the new count.
+in that cycle, and every event that reaches the counter in or after that cycle is counted after
+the clear. An event that meets the clear is therefore never lost, and a single one leaves the
+counter at 1. A read whose setup phase follows the write returns the new count. An event that
+reached a saturated counter before the clear is not counted again.
+
+A counter shows an event from the cycle after the event reaches it. An error event reaches
+ERR_COUNT from the registered event output of its unit, an injection reaches INJ_COUNT when the
+pipeline reports it applied, and a pass reaches SCRUB_PASSES when the filter pipeline takes its last
+scrub op.
 
 Recoveries and lost events
 --------------------------
@@ -310,10 +327,11 @@ Failed-agent mask
 -----------------
 
 A bit of FAILED_LO or FAILED_HI is set when the snoop unit declares that agent failed after a snoop
-timeout, and when the tracker table reports a TIMEOUT error (writeback data or COMP_ACK that never
-came), for the agent named in that error, two cycles after the timeout is found or served. A snoop
-timeout sets all its agents in the same cycle, before their TIMEOUT errors are logged one per cycle.
-The bit is set even when the error event itself is not captured. The mask is driven to ingress, the
+timeout, and when the tracker table serves an expired wait for writeback data or COMP_ACK of that
+agent, two cycles after the timeout is found or served. A snoop timeout sets all its agents in the
+same cycle, before their TIMEOUT errors are logged one per cycle. The bit is set by the timeout
+itself, not by its error event, so it is set also when the event is not captured or not counted.
+Neither unit can lose a TIMEOUT event (see First-error capture). The mask is driven to ingress, the
 snoop unit, the tracker table and the filter pipeline, which refuse requests from failed agents,
 start no wait on them and leave them out of every later snoop. A response from a failed agent is
 dropped unless a tracker still waits for it (see Dropped responses in the interface specification).
