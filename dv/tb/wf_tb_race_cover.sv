@@ -137,6 +137,7 @@ module wf_tb_race_cover
     CntCackLateEpochMatch,
     CntCackWaitSkippedFailed,
     CntCackWaitDatCreditStall,
+    CntBinvOwnerFailUnsent,
     NumCounters
   } counter_e;
 
@@ -188,7 +189,8 @@ module wf_tb_race_cover
       "putx_failed_refused",
       "cack_late_epoch_match",
       "cack_wait_skipped_failed",
-      "cack_wait_dat_credit_stall"
+      "cack_wait_dat_credit_stall",
+      "binv_owner_fail_unsent"
   };
 
   // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
@@ -259,6 +261,8 @@ module wf_tb_race_cover
   bit lapsed[NumHomeIdx];
   agent_t lapsed_agent[NumHomeIdx];
   longint cw_beat0[NumHomeIdx];
+  bit binv_owner_live[NumTrk];  // BINV owner alive at lookup, flit not sent yet
+  agent_t binv_owner_of[NumTrk];
   bit cw_stalled[NumHomeIdx];
 
   function automatic longint key(int agent, local_addr_t line);
@@ -507,6 +511,22 @@ module wf_tb_race_cover
         beat_taken_q    <= din_accept_i ? trk_mask_t'(1) << t : '0;
       end
 
+      // BINV OWNER FAILING BEFORE ITS FLIT
+      // The owner was alive at lookup and is left out of the flit that still goes to others.
+      if (snp_valid_i && snp_i.op == SNP_BINV && snp_i.htag.idx < home_idx_t'(NumTrk) &&
+          binv_owner_live[int'(snp_i.htag.idx)]) begin
+        if (!snp_i.dest[binv_owner_of[int'(snp_i.htag.idx)]]) count[CntBinvOwnerFailUnsent]++;
+        binv_owner_live[int'(snp_i.htag.idx)] = 0;
+      end
+      if (res_valid_i && res_i.binv_valid) begin
+        agent_mask_t others;
+        others = res_i.binv_mask & ~failed_mask_i;
+        others[res_i.binv_owner] = 1'b0;
+        binv_owner_live[int'(res_i.binv_trk)] = res_i.binv_owner_valid &&
+            !failed_mask_i[res_i.binv_owner] && others != '0;
+        binv_owner_of[int'(res_i.binv_trk)] = res_i.binv_owner;
+      end
+
       // REFUSALS AND SKIPPED WAITS OF FAILED AGENTS
       if (alloc_valid_i && alloc_kind_i == ALLOC_ERROR && alloc_req_i.op == REQ_PUTX &&
           failed_mask_i[alloc_req_i.src])
@@ -652,6 +672,7 @@ module wf_tb_race_cover
         lapsed[i]     = 0;
         cw_stalled[i] = 0;
       end
+      foreach (binv_owner_live[t]) binv_owner_live[t] = 0;
       history.delete();
       wb_expired_q <= '0;
       wb_rise_q    <= '0;
