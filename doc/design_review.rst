@@ -7,9 +7,11 @@ only faults that a failing case shows. A second review of the plan later added s
 protocol models added their own. The recovery rules were then amended (lost-line count, LOST reuse,
 recovery trackers, failed-owner rules) and reviewed twice in the same way, once as a plan (rows 27
 to 30) and once as the specification that the RTL implements (rows 31 to 37). The COMP_ACK and DAT-in
-acceptance rules were reviewed once more as specification after they changed (rows 39 to 43). This table keeps
-every finding with its fix and the test or run that covers it. A finding whose test is not written
-yet says so.
+acceptance rules were reviewed once more as specification after they changed (rows 39 to 43). The
+changes of the last round to the specification (the fence of failed agents, credits after reset and
+counter clears) were reviewed twice as specification (rows 44 to 54). This table keeps every
+finding with its fix and the test or run that covers it. A finding whose test is not written yet
+says so.
 
 Findings
 --------
@@ -407,3 +409,142 @@ Findings
        reset with the slice or drained before ``rst_ni`` is released, and gives the epoch reset
        value of 0.
      - no test yet
+   * - 44
+     - Completion-wait entry C waits for A's COMP_ACK. The wait expires, but the failed mask was
+       set only by a snoop timeout or a logged TIMEOUT error, and an event lost to a full holding
+       register set nothing. C, reused for A's later reads, took the held COMP_ACK at a wrapped
+       epoch and ended a later wait early, and B's GETX read memory while A installed M. The mask
+       also lags the expiry by two cycles, in which a new wait could start on A.
+     - data corruption
+     - The bit is set by the expiry or snoop timeout itself, two cycles after it is found or
+       served, whether or not its event is captured or counted. Neither the timeout walk of the
+       snoop unit nor the timeout service of the tracker table can lose a TIMEOUT event. Ingress
+       gets the mask. An agent counts as failed from the cycle it shows in the mask, and an index
+       released by an expiry is not allocated again before then (assertion
+       ``a_reuse_before_fail``).
+     - ``top_timeout_comp_ack``; ``top_cack_wrap_same_agent`` and
+       ``top_large_cack_wrap_same_agent`` (race counters ``cack_late_epoch_match`` and
+       ``cack_wait_skipped_failed``); ``top_late_wb_beat_wrap``. No test loses a TIMEOUT event,
+       because no path can.
+   * - 45
+     - Victim O with owner A and sharer B. A's failure was checked at the lookup for the BINV
+       destinations and at the allocation for the data wait, so an owner failing in between
+       answered BINV_DATA with no data wait to end, and with SNP_TIMEOUT 0 the tracker never
+       retired. The outcome of a beat checked in the cycle the owner's BINV timeout is found was
+       not given.
+     - hang
+     - The failed mask in the lookup cycle, which is also the cycle the BINV tracker is
+       allocated, decides both the destinations and whether a data wait exists. An owner that
+       fails later, before the flit leaves, is left out of it and counts as timed out (row 51). A
+       BINV owner that times out without an answer ends its data wait like an expiry: a beat checked in or after that cycle is dropped, a first beat already
+       taken is discarded with the poisoned write, and two beats already taken are written.
+     - ``top_timeout_binv``, ``top_timeout_binv_data``, ``top_binv_answer_after_fail`` (race
+       counter ``binv_data_after_other_fail``), ``top_wb_beat_expiry`` and
+       ``top_large_wb_beat_expiry``
+   * - 46
+     - The statement that WB_GO, or a BINV to a victim's owner, leaves only after room for both
+       beats is reserved had been deleted. A writeback-data timer could then count AXI write
+       stalls, DAT-in credits or PUTX trackers of the home and fail a correct agent.
+     - false failure
+     - None in the RTL, which reserves the room before either flit. The specification states it
+       again under DAT-in beats.
+     - ``top_random_stall``, ``top_wb_class_stall``, ``top_random_bp_1``, ``top_large_random_bp``
+   * - 47
+     - The REQ class, syndrome bit 4, the error table and the WB_ERR obligation still described
+       only a misrouted request or a read from a failed agent. A PUTX refused after its lookup
+       wrote its line poisoned with nothing logged.
+     - specification gap
+     - The texts name a request from a failed agent and a misrouted or refused PUTX, and the
+       error table row is limited to refusal at admission. The refusal after lookup is logged as
+       a REQ error with bit 4 and the address of the line written poisoned.
+     - ``top_late_wb_beat_wrap`` and ``top_large_late_wb_beat_wrap`` (race counter
+       ``putx_failed_refused``), ``top_failed_requester``
+   * - 48
+     - GETX from B, FWD_X to A. A times out, B gets memory data marked poisoned, and the tracker
+       waits for B's COMP_ACK at the same epoch, because a forward timeout does not advance it.
+       A's FWDED, checked 20 cycles later, still met the acceptance rule as written. The outcome
+       of an answer checked in the cycle the timeout is found was not given.
+     - specification gap
+     - None in the RTL. The timeout walk clears the pending agents of a tracker in the cycle it
+       takes it, so a later answer is dropped and logged as RSP_DROP. An answer checked in that
+       cycle still finds its agent pending and is taken, and its agent is still declared failed
+       and logged. This is safe, because the tracker acts on the answer as on one that came
+       before the bound. The specification now gives both outcomes.
+     - ``top_timeout_fwd``, ``top_timeout_fwd_x``, ``top_timeout_inv``, ``top_timeout_binv``,
+       ``top_timeout_query`` (each drops a late answer); no test reaches the answer in the cycle
+       the timeout is found
+   * - 49
+     - R's GETS is forwarded to X, X times out, and R completes with memory data marked
+       poisoned. R reuses the transaction id for a GETS completed by COMP S with data forwarded
+       from Y, and X's late data reaches R first and is installed. R cannot match by htag,
+       because the COMP may carry a completion-wait entry's htag.
+     - data corruption (system level)
+     - None in the RTL, because forwarded data goes from agent to agent. An agent obligation now
+       says that a requester drops forwarded data that comes after a poisoned DAT from the home
+       with the same transaction id, and does not use the id again for a GETS, GETX or UPG until
+       the slice is reset or the late data has come.
+     - no test (the obligation is on the agents)
+   * - 50
+     - Entry O with owner A and sharer Q. R's GETX and A's PUTX are admitted, then A fails. R's
+       lookup skips the forward to A and R gets memory data marked poisoned, so A's PUTX gets
+       WB_STALE while A still holds O, against the rule that only a clean S copy is left.
+     - specification gap
+     - None in the RTL. The specification says that such a PUTX gets WB_STALE with nothing
+       logged, and why this is harmless: a failed agent is sent no snoop and its requests are
+       refused, so its copy never reaches memory or another agent, and the line was already
+       handed on marked poisoned. The same holds when a recovery left the agent out and wrote
+       the line poisoned.
+     - no test of a PUTX whose agent fails while it waits
+   * - 51
+     - A BINV to owner A and sharer S1 stalls on SNP credits and A fails meanwhile. The rule that
+       an owner left out counts as timed out covered only a snoop whose destinations had all
+       failed, so the owner wait seemed never to end. Separately, the BINV data wait started when
+       every other answer was in, which a sharer that times out never gives.
+     - hang (reported)
+     - None in the RTL, which neither hangs nor loses data. The snoop unit leaves A out of the
+       flit, clears its pending bit and marks the job lapsed, and the job times out once every
+       other answer is in or timed out (assertion ``LapseTimesOut_A``). The tracker sees no
+       answer from A and writes the line poisoned. A snoop timeout clears the pending agents, so
+       the snoop is done and the data wait starts after a sharer's timeout too. The
+       specification now says both.
+     - no test; race counter ``binv_owner_fail_unsent`` counts the first case for a test to come
+   * - 52
+     - The same COMP_ACK arrives on both RSP-in lanes in one cycle, or the tracker table has an
+       expiry and a refused WB_GO to report in one cycle. The specification said that each unit
+       reports at most one event per cycle, but not what happens to a second one.
+     - specification gap
+     - None in the RTL. The specification lists the sources that hold their own event in each
+       unit, says that the timeout walk and the tracker table wait and lose nothing, and that an
+       event of an RSP-in lane or of the memory path that finds its source still full is lost and
+       counted in EVT_LOST.
+     - ``top_evt_lost_clear`` and ``top_large_evt_lost_clear`` (race counter
+       ``lost_event_meets_clear``); no test of two drops in one cycle
+   * - 53
+     - An FWD_X with htag 5 and epoch 1 held in the fabric reaches X after a reset of the slice,
+       and X's answer matches the first allocation of tracker 5 after the reset. Only the RSP-in
+       and DAT-in paths had to be reset with the slice. The reset list also said the slice holds
+       no SNP credits during the sweep, against the credit rule, and an early credit was said to
+       be flagged as an error of no class.
+     - data corruption
+     - None in the RTL. Every fabric path must be reset with the slice or drained, and the fabric
+       returns its full SNP and DAT-out credit counts. The reset list drops the credit statement,
+       and an early credit is said to fire a simulation assertion that reset does not disable
+       (``SnpCreditInReset``, ``DatOutCreditInReset``), with no register recording it.
+     - ``top_credit_first_cycle`` and ``top_large_credit_first_cycle`` (race counter
+       ``credit_first_cycle``); no test of a reset with flits in the fabric
+   * - 54
+     - Several rules were open: the epoch of a WB_ERR sent after lookup, which DAT beat checks
+       the failed mask, whether the line is released when no wait starts, DAT_DROP for beats with
+       a current htag, when the counters show an event, events lost to saturation before a
+       clear, and bounds of 1 to 3, for which the waits cannot expire within 1.25 times the
+       bound.
+     - specification gap
+     - None in the RTL. The specification gives each as the RTL has it: the WB_ERR carries the
+       epoch from before the advance of its poisoned write, the mask is checked in the cycle the
+       second DAT beat is driven (or the cycle before a COMP is driven), the line is released
+       with the entry, DAT_DROP covers every beat not accepted, a counter shows an event the
+       cycle after it reaches it, and the waits count ticks of a quarter of the bound but at
+       least one cycle.
+     - ``top_cack_dat_credit_stall`` (race counter ``cack_wait_dat_credit_stall``),
+       ``top_cack_wrap_same_agent`` (``cack_wait_skipped_failed``), ``top_evt_lost_clear``,
+       ``top_rcv_count_clear``; no test of a bound of 1 to 3

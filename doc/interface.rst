@@ -634,7 +634,8 @@ that tracker, and only from the agent that the tracker waits for. A PUTX tracker
 requester from the cycle after its WB_GO was sent. A back-invalidation tracker waits for the
 victim's owner from its allocation until the owner answers ACK or counts as timed out without an
 answer. An owner that has failed when the tracker is allocated is sent no BINV, counts as timed out
-at once and is waited for by nobody. Either wait ends when both beats are in or when it expires. Any
+at once and is waited for by nobody. One that fails after the allocation but before the BINV leaves
+is left out of the flit, and its wait ends when the BINV times out. Either wait ends when both beats are in or when it expires. Any
 other beat is dropped and logged as a DAT_DROP error.
 
 A beat is checked one cycle after it arrives on DAT in, and its acceptance and the expiry of its
