@@ -339,7 +339,9 @@ Forwarded data can reach a requester after the home has completed its request wi
 owner was declared failed and the home sent memory data marked poisoned. A requester that receives
 a DAT from the home with ``poison`` set therefore drops any forwarded data that comes later with
 that transaction id. It does not use that id again for a GETS, GETX or UPG until the slice is reset
-or the late data has come, because the late data would otherwise complete the new request. The
+or the late data has come, because the late data would otherwise complete the new request. A DAT
+poisoned for another reason holds the id back in the same way, because the requester cannot tell
+the cases apart. The
 home cannot filter such data, which goes from agent to agent, and the requester cannot match it by
 htag, because a COMP may carry a completion-wait entry's htag rather than the snoop's.
 
@@ -635,8 +637,8 @@ requester from the cycle after its WB_GO was sent. A back-invalidation tracker w
 victim's owner from its allocation until the owner answers ACK or counts as timed out without an
 answer. An owner that has failed when the tracker is allocated is sent no BINV, counts as timed out
 at once and is waited for by nobody. One that fails after the allocation but before the BINV leaves
-is left out of the flit, and its wait ends when the BINV times out. Either wait ends when both beats are in or when it expires. Any
-other beat is dropped and logged as a DAT_DROP error.
+is left out of the flit, and its wait ends when the BINV times out. Either wait ends when both beats
+are in or when it expires. Any other beat is dropped and logged as a DAT_DROP error.
 
 A beat is checked one cycle after it arrives on DAT in, and its acceptance and the expiry of its
 wait exclude each other, as for COMP_ACK. A beat checked before the expiry cycle is taken. A beat
