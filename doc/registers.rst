@@ -275,18 +275,20 @@ First-error capture
 -------------------
 
 Five units report errors (filter pipeline, request ingress, snoop unit, memory path and tracker
-table), each at most one event per cycle. Where a unit has several events in one cycle, each source
-in it holds its own event and the unit passes them on one per cycle:
+table), each passing on at most one event per cycle. A unit that can have several events in one
+cycle keeps them apart:
 
-* the snoop unit has three sources, the timeout walk and the two RSP-in lanes, so two dropped
-  answers in one cycle are both logged,
-* the memory path has three, the AXI read errors, DAT-in beats and AXI write errors,
+* the snoop unit holds one event for each of its three sources (the timeout walk and the two RSP-in
+  lanes) and passes the held events on in turn, so two answers dropped in one cycle are both
+  logged,
+* the memory path does the same for the AXI read errors, the DAT-in beats and the AXI write errors,
 * the tracker table serves one expired wait or refused WB_GO per cycle, and the others wait for
   their turn.
 
-The timeout walk and the tracker table wait until their event is taken and lose none. An event of
-an RSP-in lane or of the memory path that finds its source still holding an earlier event is lost
-(see Recoveries and lost events). An event of class c whose ERR_STATUS bit is clear sets
+The timeout walk holds back its next event until the last one is taken, and the tracker table
+reports straight to the registers, so neither loses an event. An event of an RSP-in lane or of the
+memory path that finds its source still holding an earlier event is lost (see Recoveries and lost
+events). An event of class c whose ERR_STATUS bit is clear sets
 the bit and loads the capture block of class c. While the bit is set, further events of that class
 leave the capture unchanged and set ERR_OVERFLOW[c]. This includes an event in the same cycle as
 the W1C write that clears the status bit, because a new event wins over the clear. When two units
