@@ -514,9 +514,9 @@ Findings
        reports at most one event per cycle, but not what happens to a second one.
      - specification gap
      - None in the RTL. The specification lists the sources that hold their own event in each
-       unit, says that the timeout walk and the tracker table wait and lose nothing, and that an
-       event of an RSP-in lane or of the memory path that finds its source still full is lost and
-       counted in EVT_LOST.
+       unit and says that the timeout walk and the tracker table lose no event, while an event of
+       an RSP-in lane or of the memory path that finds its source still full is lost and counted
+       in EVT_LOST.
      - ``top_evt_lost_clear`` and ``top_large_evt_lost_clear`` (race counter
        ``lost_event_meets_clear``); no test of two drops in one cycle
    * - 53
