@@ -42,44 +42,41 @@ foreach inst [$block getInsts] {
 
 # REGISTER FILES
 # The read buffer and the writeback data files stand in one row under the top edge, next to
-# the memory and data ports. Files left of the middle are mirrored so that every pin edge
-# faces the middle of the row. The holder file of the tracker table goes under the middle of
-# the bottom edge, next to the request and response ports.
-proc place_row {names x_start step y orientation} {
+# the memory and data ports, with their pins to the left. The holder file of the tracker table
+# goes under the middle of the bottom edge, next to the request and response ports. Every file
+# stays unturned (R0), because mirrored ones left router faults at their pin edges.
+proc place_row {names x_start y_top gap} {
   set x $x_start
   foreach name $names {
-    place_macro -macro_name $name -location [list $x $y] -orientation $orientation
-    set x [expr {$x + $step}]
+    set inst [[ord::get_db_block] findInst $name]
+    lassign [macro_size $inst] width height
+    place_macro -macro_name $name -location [list $x [expr {$y_top - $height}]] -orientation R0
+    set x [expr {$x + $width + $gap}]
   }
 }
 
+proc row_width {names gap} {
+  set total 0.0
+  foreach name $names {
+    lassign [macro_size [[ord::get_db_block] findInst $name]] width height
+    set total [expr {$total + $width + $gap}]
+  }
+  return $total
+}
+
+set top_files {}
+foreach master {fakeregfile_128x64 fakeregfile_32x46} {
+  foreach inst [dict get $files $master] {
+    lappend top_files [$inst getName]
+  }
+}
+set top_files [lsort -dictionary $top_files]
+
+set gap [expr {$file_pin_halo + 2 * $side_halo}]
 set middle [expr {($core_lx + $core_ux) / 2.0}]
-set left_files {}
-set right_files {}
-foreach master {fakeregfile_128x64} {
-  foreach inst [dict get $files $master] {
-    lappend left_files [$inst getName]
-  }
-}
-foreach master {fakeregfile_32x46} {
-  foreach inst [dict get $files $master] {
-    lappend right_files [$inst getName]
-  }
-}
+set x_start [expr {$middle - [row_width $top_files $gap] / 2.0 + $file_pin_halo}]
+place_row $top_files $x_start [expr {$core_uy - $file_top_gap}] $gap
 
-# Left of the middle the pins face right (MY), right of it they face left (R0).
-lassign [macro_size [lindex [dict get $files fakeregfile_128x64] 0]] width height
-set step [expr {$width + $file_pin_halo + 2 * $side_halo}]
-set y [expr {$core_uy - $file_top_gap - $height}]
-set x_start [expr {$middle - $file_pin_halo - $width - ([llength $left_files] - 1) * $step}]
-place_row [lsort -dictionary $left_files] $x_start $step $y MY
-
-lassign [macro_size [lindex [dict get $files fakeregfile_32x46] 0]] width file_height
-set step [expr {$width + $file_pin_halo + 2 * $side_halo}]
-set y [expr {$core_uy - $file_top_gap - $file_height}]
-place_row [lsort -dictionary $right_files] [expr {$middle + $file_pin_halo}] $step $y R0
-
-set holder [lindex [dict get $files fakeregfile_64x64] 0]
-lassign [macro_size $holder] width height
-place_row [list [$holder getName]] [expr {$middle + $file_pin_halo}] 0 \
-  [expr {$core_ly + $file_top_gap}] R0
+set holder [[lindex [dict get $files fakeregfile_64x64] 0] getName]
+lassign [macro_size [[ord::get_db_block] findInst $holder]] width height
+place_row [list $holder] $middle [expr {$core_ly + $file_top_gap + $height}] $gap
