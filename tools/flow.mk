@@ -18,9 +18,9 @@ endef
 # A clock relaxed by synthesis (FLOW-042) makes every slack in the reports meaningless.
 SYNTH_FINDINGS := ^ERROR|FLOW-042
 
-# $(1) build, $(2) output folder
+# $(1) build, $(2) output folder, $(3) defines (NAME=VALUE), if any
 define synth_run
-SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" DONT_USE="$(DONT_USE)" \
+SYNTH_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" DONT_USE="$(DONT_USE)" SYNTH_DEFINES="$(3)" \
   gatesyn tools/synth.tcl $(TOP) $(call rtl_list,$(1)) $(SDC) $(2) > $(2)/synth.log 2>&1; \
 status=$$?; grep -E '^(ERROR|Warning|Note: \[FLOW-04)' $(2)/synth.log; \
 grep -h 'FLOW-040' $(2)/synth.log >> $(2)/summary.rpt; \
@@ -58,14 +58,14 @@ LAYOUT_EXE := $(shell command -v laypnr)
 PNR_CORES ?= 4
 layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
-  PNR_BUILD=$(1) WORK_HOME=$(CURDIR)/$(2)
+  PNR_BUILD=$(1) WORK_HOME=$(CURDIR)/$(2) PNR_SYNTH_DIR=$(CURDIR)/$(3)
 layout_results = $(CURDIR)/$(2)/results/asap7/$(TOP)_$(1)/base
 
-# $(1) build, $(2) output folder
+# $(1) build, $(2) output folder, $(3) synthesis folder
 define layout_run
 rm -rf $(2) && mkdir -p $(2) && \
-$(call layout_flow,$(1),$(2)) synth > $(2)/layout.log 2>&1 && \
-$(call layout_flow,$(1),$(2)) -o $(call layout_results,$(1),$(2))/1_2_yosys.v \
+$(call layout_flow,$(1),$(2),$(3)) synth > $(2)/layout.log 2>&1 && \
+$(call layout_flow,$(1),$(2),$(3)) -o $(call layout_results,$(1),$(2))/1_2_yosys.v \
   -o $(call layout_results,$(1),$(2))/1_2_yosys.sdc finish >> $(2)/layout.log 2>&1; \
 status=$$?; grep -E '^\[?(ERROR|Error)' $(2)/layout.log | head -20; test $$status -eq 0
 endef
@@ -86,14 +86,14 @@ empty :=
 space := $(empty) $(empty)
 eq_libs = $(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)'))
 
-# $(1) build, $(2) netlist, $(3) work folder, $(4) stages folder of synthesis
 # Log of an equivalence run in folder $(1)
 equivalence_log = $(1)/eqcheck.out
 
+# $(1) build, $(2) netlist, $(3) work folder, $(4) stages folder of synthesis, $(5) defines, if any
 define equivalence_run
 rm -rf $(3) && mkdir -p $(3)/in && \
 gatesyn ref --top $(TOP) $(foreach file,$(MACRO_FILES),--blackbox $(basename $(notdir $(file)))) \
-  $(RTL_INCLUDES) -o $(3)/in/ref.v --findings $(3)/findings.txt \
+  $(RTL_INCLUDES) $(foreach define,$(5),-D $(define)) -o $(3)/in/ref.v --findings $(3)/findings.txt \
   -f $(call rtl_list,$(1)) -f $(MACRO_LIST) > $(3)/ref.log 2>&1 && \
 cp $(2) $(3)/in/net.v && \
 printf '%s\n' \
@@ -119,8 +119,10 @@ endef
 
 # NETLIST SIMULATION
 # Cell models run without their specify blocks, so the netlist runs in zero delay from x.
-# $(1) build, $(2) netlist, $(3) bench list, $(4) top, $(5) seed, $(6) plusargs, $(7) cache folder
+# $(1) build, $(2) netlist, $(3) bench list, $(4) top, $(5) seed, $(6) plusargs, $(7) cache folder,
+# $(8) defines, if any
 define netlist_sim_run
-poppy sim -nospecify $(ASAP7_CELL_MODELS) -f $(MACRO_LIST) rtl/wf_cfg_$(1)_pkg.sv rtl/wf_pkg.sv \
+poppy sim -nospecify $(foreach define,$(8),+define+$(define)) $(ASAP7_CELL_MODELS) -f $(MACRO_LIST) \
+  rtl/wf_cfg_$(1)_pkg.sv rtl/wf_pkg.sv \
   $(2) -f $(3) --top $(4) --seed $(5) --cache $(7) +seed=$(5) $(6)
 endef

@@ -1,4 +1,4 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR, with SYNTH_LIBS and DONT_USE in the environment
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR, with SYNTH_LIBS, DONT_USE and SYNTH_DEFINES in the environment
 lassign $argv top file_list sdc out_dir
 
 # LIBRARIES
@@ -26,7 +26,13 @@ proc list_sources {path} {
   return $sources
 }
 
-read_rtl -top $top -include rtl {*}[list_sources $file_list]
+set defines {}
+if {[info exists env(SYNTH_DEFINES)]} {
+  foreach define $env(SYNTH_DEFINES) {
+    lappend defines -define $define
+  }
+}
+read_rtl -top $top -include rtl {*}$defines {*}[list_sources $file_list]
 
 # BUILD
 set_reset_inputs rst_ni
