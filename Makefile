@@ -178,6 +178,14 @@ EQ_DIR := $(BUILD_DIR)/eq
 traffic_field = $(shell awk '$$1 == "$(PNR_TRAFFIC_TEST)" {print $$$(1)}' dv/tests.txt)
 pnr_steps = layout report equivalence reset-x $(if $(filter $(1),$(PNR_TRAFFIC_BUILDS)),traffic)
 
+# LAYOUT SIZES
+# The large build is laid out with 1,024 filter sets instead of 2,048, because the whole block
+# does not route. Agents, ways and trackers keep their sizes. A build laid out at reduced size
+# has a synthesis of its own, in build/synth/<build>_layout.
+PNR_DEFINES_large := WF_LAYOUT_SF_SETS=1024
+pnr_defines = $(PNR_DEFINES_$(1))
+pnr_synth_dir = $(BUILD_DIR)/synth/$(1)$(if $(call pnr_defines,$(1)),_layout)
+
 PNR_TARGETS := $(PNR_BUILDS:%=pnr-%)
 .PHONY: pnr $(PNR_TARGETS)
 pnr:
@@ -188,7 +196,7 @@ pnr:
 	[ -z "$$failed" ] || { echo "make pnr failed for:$$failed" >&2; exit 1; }
 
 $(PNR_TARGETS): pnr-%:
-	@$(MAKE) --no-print-directory synth-$*
+	@$(MAKE) --no-print-directory pnr-synth-$*
 	@failed=; \
 	for step in $(call pnr_steps,$*); do \
 	  echo "== $* build: $$step"; \
@@ -197,15 +205,22 @@ $(PNR_TARGETS): pnr-%:
 	if [ -n "$$failed" ]; then echo "$* build failed:$$failed" >&2; exit 1; fi; \
 	echo "$* build passed: $(call pnr_steps,$*)"
 
+pnr-synth-%:
+	@mkdir -p $(call pnr_synth_dir,$*)
+	@$(call synth_run,$*,$(call pnr_synth_dir,$*),$(call pnr_defines,$*)) || \
+	  { echo "synthesis of the $* build failed, see $(call pnr_synth_dir,$*)/synth.log" >&2; exit 1; }
+	@cat $(call pnr_synth_dir,$*)/summary.rpt
+
 pnr-layout-%:
-	@$(call layout_run,$*,$(PNR_DIR)/$*) || \
+	@$(call layout_run,$*,$(PNR_DIR)/$*,$(call pnr_synth_dir,$*)) || \
 	  { echo "layout of the $* build failed, see $(PNR_DIR)/$*/layout.log" >&2; exit 1; }
 
 pnr-report-%:
 	@python3 scripts/pnr_report.py $(PNR_DIR)/$*
 
 pnr-equivalence-%:
-	@$(call equivalence_run,$*,$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v,$(EQ_DIR)/$*,$(BUILD_DIR)/synth/$*/stages) || \
+	@$(call equivalence_run,$*,$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v,$(EQ_DIR)/$*,$(call \
+	  pnr_synth_dir,$*)/stages,$(call pnr_defines,$*)) || \
 	  { echo "equivalence of the routed $* netlist is not proven, see $(call equivalence_log,$(EQ_DIR)/$*)" >&2; exit 1; }
 
 # The bench starts a netlist from x, holds the inputs idle and checks the control outputs. It
@@ -214,10 +229,11 @@ pnr-reset-x-%:
 	@mkdir -p $(GATE_DIR)/$*
 	@failed=; \
 	for stage in synthesized routed; do \
-	  if [ $$stage = synthesized ]; then netlist=$(BUILD_DIR)/synth/$*/$(TOP).v; \
+	  if [ $$stage = synthesized ]; then netlist=$(call pnr_synth_dir,$*)/$(TOP).v; \
 	  else netlist=$(call layout_results,$*,$(PNR_DIR)/$*)/6_final.v; fi; \
 	  log=$(GATE_DIR)/$*/reset_x_$$stage.log; \
-	  $(call netlist_sim_run,$*,$$netlist,dv/gate/reset_x.f,wf_reset_x_tb,1,,$(GATE_DIR)/$*/cache_$$stage) \
+	  $(call netlist_sim_run,$*,$$netlist,dv/gate/reset_x.f,wf_reset_x_tb,1,,$(GATE_DIR)/$*/cache_$$stage,$(call \
+	    pnr_defines,$*)) \
 	    > $$log 2>&1; status=$$?; echo "$$stage: $$(tail -1 $$log)"; \
 	  [ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log || failed="$$failed $$stage"; \
 	done; \
@@ -226,8 +242,9 @@ pnr-reset-x-%:
 pnr-traffic-%:
 	@mkdir -p $(GATE_DIR)/$*
 	@log=$(GATE_DIR)/$*/traffic.log; \
-	$(call netlist_sim_run,$*,$(BUILD_DIR)/synth/$*/$(TOP).v,dv/gate/traffic.f,wf_tb,$(call traffic_field,3),\
-	  $(wordlist 4,99,$(shell awk '$$1 == "$(PNR_TRAFFIC_TEST)"' dv/tests.txt)),$(GATE_DIR)/$*/cache) \
+	$(call netlist_sim_run,$*,$(call pnr_synth_dir,$*)/$(TOP).v,dv/gate/traffic.f,wf_tb,$(call traffic_field,3),\
+	  $(wordlist 4,99,$(shell awk '$$1 == "$(PNR_TRAFFIC_TEST)"' dv/tests.txt)),$(GATE_DIR)/$*/cache,$(call \
+	  pnr_defines,$*)) \
 	  > $$log 2>&1; status=$$?; tail -1 $$log; \
 	[ $$status -eq 0 ] && ! grep -Eq '$(SIM_FAIL_PATTERN)' $$log || \
 	  { echo "$(PNR_TRAFFIC_TEST) on the $* netlist failed, see $$log" >&2; exit 1; }

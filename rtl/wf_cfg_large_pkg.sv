@@ -6,7 +6,14 @@ package wf_cfg_pkg;
   // AGENTS AND FILTER
   localparam int unsigned NumAgents = 64;
   localparam int unsigned SfWays = 16;
+
+  // Layout may set WF_LAYOUT_SF_SETS for a filter with fewer sets, because the router can't
+  // finish the whole block. Agents, ways and trackers keep their sizes.
+`ifdef WF_LAYOUT_SF_SETS
+  localparam int unsigned SfSets = `WF_LAYOUT_SF_SETS;
+`else
   localparam int unsigned SfSets = 2048;
+`endif
 
   // TRACKERS
   localparam int unsigned NumTrk = 64;

@@ -1,11 +1,12 @@
 # DESIGN
 PNR_BUILD ?= small
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PNR_SYNTH_DIR ?= $(PROJECT_DIR)/build/synth/$(PNR_BUILD)
 
 export DESIGN_NAME = wf_home_node
 export DESIGN_NICKNAME = wf_home_node_$(PNR_BUILD)
 export PLATFORM = asap7
-export SYNTH_NETLIST_FILES = $(PROJECT_DIR)/build/synth/$(PNR_BUILD)/wf_home_node.v
+export SYNTH_NETLIST_FILES = $(PNR_SYNTH_DIR)/wf_home_node.v
 export SDC_FILE = $(PROJECT_DIR)/syn/wf_home_node.sdc
 
 # MACROS
