@@ -1,11 +1,12 @@
 # DESIGN
 PNR_BUILD ?= small
 PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+PNR_SYNTH_DIR ?= $(PROJECT_DIR)/build/synth/$(PNR_BUILD)
 
 export DESIGN_NAME = wf_home_node
 export DESIGN_NICKNAME = wf_home_node_$(PNR_BUILD)
 export PLATFORM = asap7
-export SYNTH_NETLIST_FILES = $(PROJECT_DIR)/build/synth/$(PNR_BUILD)/wf_home_node.v
+export SYNTH_NETLIST_FILES = $(PNR_SYNTH_DIR)/wf_home_node.v
 export SDC_FILE = $(PROJECT_DIR)/syn/wf_home_node.sdc
 
 # MACROS
@@ -26,6 +27,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.65
+
+# The large build has over 60 macros. Its register files are placed by hand, every macro gets
+# a wide halo on its pin side, and the ports sit on the sides of the units that use them.
+ifeq ($(PNR_BUILD),large)
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/macro_place.tcl
+export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/io_pins.tcl
+endif
 
 # STEPS
 export PRE_FLOORPLAN_TCL = $(PROJECT_DIR)/syn/reset_paths_off.tcl
