@@ -1108,6 +1108,8 @@ class wf_tb_env;
           ref_agent_failed(c.agent);
         end
         CMD_EXPECT_STATE: begin
+          // op 1: the line of the last BINV
+          if (c.op == 1) c.line = mon.last_binv_line;
           if (agents[c.agent].state_of(c.line) != agent_state_e'(c.value))
             tb_error(now, $sformatf(
                      "agent %0d holds line %h in %s, expected %s",

@@ -166,6 +166,58 @@ function bit wf_tb_env::build_race(string test);
       expected_errors = (1 << ClsTimeout) | (1 << ClsRspDrop);
       cmd(CMD_DBG_CHECK);
     end
+    "binv_owner_fail_unsent": begin
+      // Every way of a set holds a line that d owns in O and x shares, so any victim has an
+      // owner and another holder. The only SNP credit stays in the fabric, d stops
+      // acknowledging, and a new line of the set takes a way while d is still alive. Its BINV
+      // waits for the credit until d is declared failed, then leaves to x alone.
+      int         set;
+      line_addr_t fresh;
+      line_addr_t drained;
+      set     = 79;
+      fresh   = ln(3870, set);
+      drained = ln(3811, 77);
+      apb_w(RegSnpTimeout, 32'd200);
+      for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, d, int'(REQ_GETX), ln(3840 + k, set), 1);
+      quiet_point();
+      for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, x, int'(REQ_GETS), ln(3840 + k, set), 0);
+      quiet_point();
+
+      // the forward takes the only credit
+      req(y, REQ_GETX, drained);
+      cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_SNP), '0, 1);
+      req(3, REQ_GETS, drained, 0);
+
+      // d fails on its COMP_ACK while the BINV waits
+      agent_cfg(d, AG_MUTE_ACK, 1);
+      cmd(CMD_REQ, d, int'(REQ_GETS), line, 0);
+      wait_cycles(20);
+      cmd(CMD_REQ, r, int'(REQ_GETS), fresh, 0);
+      poll(RegFailedLo, 32'(1) << d, 32'(1) << d, 3000);
+      cmd(CMD_MARK_FAILED, d);
+      wait_cycles(50);
+      cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_SNP), '0, 0);
+      quiet_point();
+
+      // x took the BINV, the victim went to memory poisoned and the new line was served
+      cmd(CMD_EXPECT_STATE, x, 1, '0, int'(ST_I));
+      cmd(CMD_EXPECT_STATE, r, 0, fresh, int'(ST_E));
+      cmd(CMD_EXPECT_MEM_POISON, 0, 0, '0, 2);
+      apb_expect(RegFailedLo, 32'(1) << d);
+      apb_cmd(CMD_APB_MIN, reg_count(ClsTimeout), 1);
+      cmd(CMD_NOTE_REG, 0, 0, '0, 0);
+      script[$].addr = reg_count(ClsTimeout);
+      expect_row("binv", 1);
+
+      // a later reader of the victim gets poison
+      cmd(CMD_REQ_BINV, y, int'(REQ_GETS), '0, 0);
+      quiet_point();
+      cmd(CMD_EXPECT_POISON, y, 0, '0, 3);
+      apb_expect(reg_count(ClsRspDrop), 0);
+      apb_expect(reg_count(ClsDatDrop), 0);
+      expected_errors = 1 << ClsTimeout;
+      cmd(CMD_DBG_CHECK);
+    end
     "comp_ack_wrap": begin
       // A failed requester's COMP_ACK arrives late, after four more completions have taken its
       // completion-wait entry and brought the entry's epoch round again, while the entry waits
