@@ -507,7 +507,8 @@ Findings
        answer from A and writes the line poisoned. A snoop timeout clears the pending agents, so
        the snoop is done and the data wait starts after a sharer's timeout too. The
        specification now says both.
-     - no test; race counter ``binv_owner_fail_unsent`` counts the first case for a test to come
+     - ``top_binv_owner_fail_unsent``, ``top_large_binv_owner_fail_unsent`` (race counter
+       ``binv_owner_fail_unsent``)
    * - 52
      - The same COMP_ACK arrives on both RSP-in lanes in one cycle, or the tracker table has an
        expiry and a refused WB_GO to report in one cycle. The specification said that each unit

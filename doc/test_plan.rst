@@ -247,7 +247,7 @@ Errors, timeouts and recovery
        ``top_ack_fail_fwd``, ``top_binv_answer_after_fail``
      - ``cg_protocol.row.gets_other_failed``, ``cg_protocol.row.getx_other_failed``
    * - BINV owner failing after its lookup and before the BINV leaves, with other destinations
-     - not written yet
+     - ``top_binv_owner_fail_unsent``, ``top_large_binv_owner_fail_unsent``
      - ``race.binv_owner_fail_unsent``
    * - Dropped responses, COMP_ACK and DAT-in source checks
      - ``top_timeout_*`` (late answers), ``top_comp_ack_wrap``, ``top_cack_unexpected``,
