@@ -197,6 +197,11 @@ function bit wf_tb_env::build_race(string test);
       cmd(CMD_MARK_FAILED, d);
       wait_cycles(50);
       cmd(CMD_CREDIT_HOLD, 0, int'(HOLD_SNP), '0, 0);
+
+      // The BINV must end on the answer of x, not on its bound for d, so the poisoned write is
+      // looked for at half the bound.
+      wait_cycles(100);
+      cmd(CMD_EXPECT_MEM_POISON, 0, 0, '0, 2);
       quiet_point();
 
       // x took the BINV, the victim went to memory poisoned and the new line was served
