@@ -28,8 +28,8 @@ export CORE_MARGIN = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.65
 
-# The large build has over 60 macros. Its register files are placed by hand, every macro gets
-# a wide halo on its pin side, and the ports sit on the sides of the units that use them.
+# The large build places its register files by hand, gives every macro a wide halo on its pin
+# side, and puts the ports on the sides of the units that use them.
 ifeq ($(PNR_BUILD),large)
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/macro_place.tcl
 export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/io_pins.tcl
