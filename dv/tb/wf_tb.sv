@@ -215,12 +215,18 @@ module wf_tb;
   end
 
   // RACE COUNTER OF A CLEAR SWEEP
-  // Read between edges, so the count is settled.
+  // Read between edges, so the count is settled. A netlist has no race counters bound into it.
+`ifndef WF_TB_NETLIST
   function automatic longint unsigned race_count(string name);
     foreach (u_dut.u_race_cover.count[n])
     if (u_dut.u_race_cover.Names[n] == name) return u_dut.u_race_cover.count[n];
     return 0;
   endfunction
+`else
+  function automatic longint unsigned race_count(string name);
+    return 0;
+  endfunction
+`endif
 
   always @(negedge clk) begin
     if (env != null && env.clear_race != "") env.clear_race_count = race_count(env.clear_race);
