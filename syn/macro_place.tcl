@@ -13,7 +13,9 @@ set core_uy [expr {double([$core yMax]) / $dbu}]
 
 set pin_halo 10.0
 set side_halo 2.0
-set file_pin_halo 14.0
+# The register files' pin edges need more room than the RAMs': with 14 um the router left
+# shorts at the pin edge of one read-buffer file.
+set file_pin_halo 22.0
 set file_top_gap 24.0
 
 proc macro_size {inst} {
