@@ -49,9 +49,12 @@ simulation and lint; synthesis takes the macros from their libraries.
   blocked allocation posts to the recovery trackers. QUERY contexts are freed when the answers are
   in, and the rebuilt holder sets wait in a register file.
 - Snoop timeouts with a failed-agent mask that only a reset clears; failed owners count as timed
-  out, their lines are written poisoned where the data may be lost, and reads from failed agents
-  get an error completion. COMP_ACK and DAT in are checked against their expected agent and
-  epoch, and a COMP_ACK is taken only while its home index waits for one.
+  out, their lines are written poisoned where the data may be lost, and requests from failed
+  agents are refused (an error DAT for reads, WB_ERR for PUTX). No COMP_ACK or writeback-data wait
+  starts on a failed agent, so a COMP_ACK or DAT-in beat held in the fabric past its wait is
+  dropped and logged whatever its epoch. COMP_ACK and DAT in are checked against their expected
+  agent and epoch, and each is taken only while its home index waits for it, never in the cycle
+  its wait expires.
 - Poison on AXI and on DAT, read-after-writeback and write-after-write ordering, poisoned rewrite
   after a write error.
 - APB registers with first-error capture, counters (recoveries and lost events included),
@@ -114,7 +117,11 @@ make lint test elab
   `syn/config.mk` and `syn/wf_home_node.sdc`, the report check of `scripts/pnr_report.py`,
   equivalence of the routed netlist with the RTL, the reset check from unknown state of
   `dv/gate/`, and for the small build one top-level test on the synthesized netlist (outside CI,
-  `PNR_BUILDS` picks the builds). `tools/README.rst` names the tool of each step.
+  `PNR_BUILDS` picks the builds). `tools/README.rst` names the tool of each step. The small build
+  is laid out whole. The large build is laid out with 1,024 filter sets instead of 2,048 (define
+  `WF_LAYOUT_SF_SETS`, set only by the layout steps), because the whole block did not route. It
+  keeps 64 agents, 64 trackers, 16 ways and every datapath width, and has 39 RAM macros instead of
+  67. `make synth` always synthesizes and times the full size.
 
 CI runs `make lint test elab`, then `make coverage`, which runs the same tests in Verilator, then
 `make formal` and `make mutants`.
@@ -128,19 +135,19 @@ CI runs `make lint test elab`, then `make coverage`, which runs the same tests i
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
 | The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the netlist (ideal clock, no buffering) | 0 or more | -240.2 ps | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout | 0 or more | +24 ps | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | 123,007, 19,307, 27, 52,876 um2 | `make synth` |
-| Large build, slow corner, 2.352 ns: worst setup slack of the netlist | 0 or more | -256.5 ps | `make synth` |
-| Large build: worst setup slack by the synthesis estimate of the layout | 0 or more | +12 ps | `make synth` |
-| Large build: cells, flip-flops, RAM macros, area | | 306,767, 38,684, 67, 177,831 um2 | `make synth` |
-| Tests | all pass | 150 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run`; the same list in Verilator under `make coverage` (150 passed) | `make test`, `make coverage` |
-| Line coverage of `rtl/` | at least 90% | 99.2% (3,074 of 3,100), in a clean-clone run of `.ci/run` | `make coverage` |
-| Branch coverage of `rtl/` | at least 90% | 97.9% (1,145 of 1,169) | `make coverage` |
-| Cover points of the test plan | none at zero | 263 of 263 reached | `make coverage` |
-| Formal proofs | every proof passes | 9 passed: 8 complete (`prove`), `hazard` bounded at 6 cycles, in a clean clone of the final main; see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent, 2 waived, in a clean clone of the final main | `make mutants` |
-| Protocol models | no error | every run passes, every fault run fails as required; see the model notes for sizes and cuts | `make model` (outside CI) |
+| Small build, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off, which is the layout's) | 0 or more | -199.2 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers) | 0 or more | +14 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 122,972, 19,372, 27, 52,906 um2 | `make synth` |
+| Large build, full size, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off) | 0 or more | -163.5 ps | `make synth` |
+| Large build, full size: worst setup slack by the synthesis estimate of the layout | 0 or more | +3 ps | `make synth` |
+| Large build, full size: cells, flip-flops, RAM macros, area | | 310,314, 38,826, 67, 177,999 um2 | `make synth` |
+| Tests | all pass | 166 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run` on the final RTL and testbench; the same list in Verilator under `make coverage` (166 passed) | `make test`, `make coverage` |
+| Line coverage of `rtl/` | at least 90% | 99.2% (3,117 of 3,142), in the same run | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | 97.9% (1,165 of 1,190) | `make coverage` |
+| Cover points of the test plan | none at zero | 275 of 275 reached | `make coverage` |
+| Formal proofs | every proof passes | 9 passed, every one complete (`prove`), the ingress hazard proof by induction, in the clean-clone run of `.ci/run`; see `doc/formal.rst` | `make formal` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent, 2 waived, in the same run | `make mutants` |
+| Protocol models | no error | every run of the message model passes and every fault run fails as required, rerun on the final model; the pipeline model, which has no failed agents and did not change, was not rerun; see the model notes for sizes, cuts and run times | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
 is full and every allocation evicts after a short warm-up. The all-sets run fills the whole filter
@@ -154,25 +161,32 @@ use the fabric latencies of the architecture note and 16 SNP and 16 DAT-out cred
 the netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
 before any buffering.
 
-`make pnr` ran on both builds at an earlier commit of this release, before the last timing fixes in
-the tracker table, CAM and snoop unit and before RREADY and BREADY were held low during the
-initialization sweep, so its figures are those of that RTL. The small build was laid out whole
-and passed every step. The large build did not route in two whole-block attempts, and it was not
-laid out at reduced sizes or unit by unit.
+The timing sign-off is the layout's WC and BC slack at 2.352 ns. The slack of the synthesized
+netlist in the table above takes an ideal clock and no buffering, and the estimate beside it adds
+wires, the clock tree and port buffers. Neither replaces the layout figures below.
 
-| Layout figure, `make pnr` | Small build | Large build |
+The steps of `make pnr` ran on both builds at the final RTL of this release, each in its own clone
+of main. The small
+build is laid out whole. The large build is laid out with 1,024 filter sets (39 RAM macros) and
+every other size and width of the large configuration, because the whole block did not route:
+with the macros placed by `syn/macro_place.tcl` (halos on their pin sides, register files placed
+in rows facing the core) and the ports placed by `syn/io_pins.tcl`, the full size still ended with
+571 router DRC violations, all at the pin edges of two mirrored read-buffer register files. The
+register files are now all placed unmirrored, with a 22 um halo on their pin side (with 14 um the
+final RTL at 1,024 sets left 218 violations at the pin edge of one read-buffer file).
+
+| Layout figure, `make pnr` | Small build, whole | Large build, 1,024 filter sets |
 | --- | --- | --- |
-| Cells after layout, RAM macros | 148,890, 27 | 289,042 after synthesis, 67 |
-| Standard-cell area, core, utilization | 55,773 um2, 96,662 um2, 57.7% | 185,955 um2, 58% |
-| Routed nets, router DRC violations | 152,372 of 152,372, 0 | unrouted nets left, 268 violations (561 at 45% utilization) |
-| WC setup and hold slack at 2.352 ns | +409.1 ps, +32.7 ps | +194.6 ps, +14.2 ps after clock tree |
-| BC setup and hold slack | +1036.5 ps, +12.6 ps | not reached |
-| Ports without a minimum and a maximum delay | 0 | not reached |
-| Routed netlist equal to the RTL | proved | not run, no routed netlist |
-| Synthesized netlist equal to the RTL | proved | proved |
-| Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized netlist |
+| Cells after layout, RAM macros | 153,460, 27 | 375,141, 39 |
+| Standard-cell area, core, utilization | 56,324 um2, 97,318 um2, 57.9% | 117,189 um2, 201,998 um2, 58.0% |
+| Routed nets, router DRC violations | 156,944 of 156,944, 0 | 381,780 of 381,780, 0 |
+| WC setup and hold slack at 2.352 ns | +479.6 ps, +57.3 ps | +187.9 ps, +48.2 ps |
+| BC setup and hold slack | +1064.3 ps, +10.7 ps | +930.3 ps, +14.5 ps |
+| Ports without a minimum and a maximum delay | 0 | 0 |
+| Routed netlist equal to the RTL | proved (4.6 min) | not proven: the run had not ended after 22 minutes of its 90-minute budget |
+| Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized and routed netlist |
 | `top_random_bp_1` on the synthesized netlist | passed | not required |
-| Layout run time, peak memory | 31 min, 2.8 GiB | 46 min, 6.2 GB |
+| Layout run time, peak memory | 33.2 min, 2.77 GiB | 31.3 min, 6.65 GiB |
 
 The equivalence runs treat unknown values of the reference as free and do not check glitches on
 clocks and asynchronous clears, because the reference keeps the reset synchronizer as one register
@@ -181,35 +195,43 @@ delay of the clock tree.
 
 ## Known issues
 
-Main is not release 1.0. The layout and timing sign-off below is not met, and row 42 of the
-design review leaves a data corruption with a failed agent open.
+Main is not release 1.0. On the final RTL every step of `make pnr` passes in both builds (the
+large build at 1,024 filter sets) except one: the equivalence of the large build's routed netlist
+had not ended when this release was prepared, so it is not proven. `make coverage` and
+`make formal` pass, and no known issue is a data corruption or a hang.
 
-- Data corruption with a failed agent (design review row 42). A writeback beat held in the fabric
-  past its timeout, until its tracker has been allocated three more times and waits again for the
-  same agent's data, is written as another line's data. Every expired wait now moves the epoch on,
-  which narrows the window, but only a wider epoch in the flits closes it. The DAT-in check also
-  races the expiry service by one cycle, so a beat taken as its wait expires meets the poisoned
-  write (assertion `PoisonAndData_A`) or is written while its agent is declared failed. No test
-  reaches either case.
-- Review findings without a test of their own case: a DAT held past the snoop timeout by DAT-out
-  credits (row 39), an epoch wrap to the same agent (row 41) and a slice reset with flits held in
-  the fabric (row 43).
-- Timing: both builds still miss 2.352 ns on the netlist timed with an ideal clock and no
-  buffering (`make synth`), after two rounds of RTL fixes this release: small -240.2 ps, large
-  -256.5 ps on the final RTL (best figures of this release, one commit earlier: small -34.5 ps,
-  large -196.6 ps). The synthesis estimate of the layout meets in both builds. The worst paths left
-  run from ingress's lookup register into a tracker entry's phase (small), and in the large build
-  from the snoop issue arbiter's last grant to the SNP flit and from the snoop unit's forward
-  flags into the tracker table's DAT-out arbiter and epochs. The figures were measured before
-  the port delays moved to the virtual clock of the layout, which changes only the port paths,
-  and they move by up to about 200 ps between synthesis runs of similar RTL.
-- Layout of the large build: two whole-block attempts did not route (best: 268 router DRC
-  violations with unrouted nets, at 55% utilization). The faults sit at the pin edge of a 128x64
-  read-buffer register file that the macro placer put against the die edge. The layout at reduced
-  sizes or unit by unit was not run, so neither the routed equivalence nor the WC and BC sign-off
-  of the large build exist (`make pnr`).
-- The layout figures were measured at an earlier commit of this release, and the small build was
-  not laid out again after the last RTL changes.
+- Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence):
+  not proven. The run had not ended after 22 minutes of its 90-minute budget on six threads, and
+  an earlier run of the same step on an earlier RTL had not ended after 37 minutes. The small
+  build's routed netlist was proved equal in 4.6 minutes.
+
+- Review findings whose own case no test reaches (`doc/design_review.rst`): a snoop answer checked
+  in the cycle its timeout is found (row 48), a PUTX answered WB_STALE after its agent failed while
+  it waited (row 50), two dropped responses of one unit in one cycle (row 52), a slice reset with flits held
+  in the fabric (rows 43 and 53) and a timeout bound of 1 to 3 (row 54). Each is stated in the
+  interface specification.
+- Forwarded data that a failed owner sends late can only be told apart by the requester. The
+  interface specification makes this an agent obligation (a requester whose request ended with a
+  poisoned DAT holds that transaction id back), and the testbench's agents neither delay forwarded
+  data past a forward timeout nor check the obligation (design review row 49).
+- `top_cack_wrap_same_agent` relies on the home placing the late read's DAT on the completion-wait
+  entry that its filler traffic cycled. It fails, rather than passing silently, if a change of the
+  RTL moves that choice.
+- Timing: the synthesized netlist timed with an ideal clock and no buffering misses 2.352 ns in
+  both builds (`make synth`, small -199.2 ps, large -163.5 ps), against the target of 0 or more in
+  the results table. It moves by up to about 200 ps between synthesis runs of similar RTL. The
+  synthesis estimate with wires and buffering meets in both builds, and the layout, which is the
+  timing sign-off, meets at WC and BC in both builds.
+- Layout of the large build at full size: with the macro placement of `syn/macro_place.tcl` it did
+  not route (571 router DRC violations at 57.4% utilization, earlier 268 at 55% with the stock
+  placer), so the large build is laid out with 1,024 filter sets, as the requirements allow past
+  40,000 cells. The full size with the register files unmirrored and their wider halo was not
+  tried.
+- The message model runs took 5 to 14.4 minutes each on a heavily loaded machine this round (3.5
+  minutes or less on an idle one), and were not cut below their earlier depth bounds
+  (`doc/model_messages.rst`).
+- The hazard proof closes by induction with one solver in about four to five minutes; the other
+  solvers tried did not finish (`doc/formal.rst`).
 - A parity-word error, or a LOST way reused by an allocation, leaves its set in broadcast mode
   until that lost line is requested again with holders (a parity-word error for good, because its
   count is sticky at 15). Every miss in such a set costs a QUERY broadcast. The error-rate run
@@ -221,12 +243,6 @@ design review leaves a data corruption with a failed agent open.
 - In the large build an entry rebuilt by QUERY keeps two sharers exact and goes coarse with three
   or more, where a normal entry keeps four pointers. This is safe (a superset) and stated in the
   interface specification.
-- An error event lost in the cycle just before software clears `EVT_LOST` is not counted there,
-  though its class's overflow flag is set. `RCV_COUNT` likewise misses a recovery start in the
-  cycle before its clear (`doc/formal.rst`, findings).
-- The slice drops SNP and DAT-out credits that the fabric returns in the two cycles after
-  `rst_ni` rises, while the reset synchronizer still holds the slice in reset. The interface
-  specification lets the fabric return them at any time after reset, and no test does this.
 - Formal limits: the tracker progress proof starts at the first wait on an agent, so allocation
   up to that wait is covered by simulation only (`doc/formal.rst`).
 - The combinational units check their rules with immediate assertions, which skip unknown values.
