@@ -183,7 +183,7 @@ final RTL at 1,024 sets left 218 violations at the pin edge of one read-buffer f
 | WC setup and hold slack at 2.352 ns | +479.6 ps, +57.3 ps | +187.9 ps, +48.2 ps |
 | BC setup and hold slack | +1064.3 ps, +10.7 ps | +930.3 ps, +14.5 ps |
 | Ports without a minimum and a maximum delay | 0 | 0 |
-| Routed netlist equal to the RTL | proved (4.6 min) | not proven: the run had not ended after 22 minutes of its 90-minute budget |
+| Routed netlist equal to the RTL | proved (4.6 min) | not proven: the run had not ended after 34 minutes of its 90-minute budget |
 | Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized and routed netlist |
 | `top_random_bp_1` on the synthesized netlist | passed | not required |
 | Layout run time, peak memory | 33.2 min, 2.77 GiB | 31.3 min, 6.65 GiB |
@@ -201,7 +201,7 @@ had not ended when this release was prepared, so it is not proven. `make coverag
 `make formal` pass, and no known issue is a data corruption or a hang.
 
 - Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence):
-  not proven. The run had not ended after 22 minutes of its 90-minute budget on six threads, and
+  not proven. The run had not ended after 34 minutes of its 90-minute budget on six threads, and
   an earlier run of the same step on an earlier RTL had not ended after 37 minutes. The small
   build's routed netlist was proved equal in 4.6 minutes.
 
