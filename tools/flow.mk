@@ -80,7 +80,7 @@ endef
 # the rule on pulses at clocks and clears, so that rule is off (control_rule: off) and such
 # pulses go unchecked. Exit 0 alone is a pass.
 EQ_BUDGET_S ?= 5400
-EQ_THREADS ?= 2
+EQ_THREADS ?= 4
 comma := ,
 empty :=
 space := $(empty) $(empty)
