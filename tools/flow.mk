@@ -6,10 +6,10 @@ SIM ?= poppy
 ELAB_BOXES = $(foreach file,$(MACRO_FILES),--ours $(file) --blackbox $(basename $(notdir $(file))))
 ELAB_FINDINGS := ^ERROR|\[LINT-0|\[SV-226\]|\[SV-233\]
 
-# $(1) build, $(2) log
+# $(1) build, $(2) log, $(3) top and $(4) file list when not the home node's
 define elab_run
-gatesyn lint --top $(TOP) --rules chip --no-latches $(ELAB_BOXES) $(RTL_INCLUDES) \
-  -f $(call rtl_list,$(1)) > $(2) 2>&1; \
+gatesyn lint --top $(or $(3),$(TOP)) --rules chip --no-latches $(ELAB_BOXES) $(RTL_INCLUDES) \
+  -f $(or $(4),$(call rtl_list,$(1))) > $(2) 2>&1; \
 status=$$?; cat $(2); \
 test $$status -eq 0 && ! grep -Eq '$(ELAB_FINDINGS)' $(2)
 endef
