@@ -191,6 +191,7 @@ package wf_l2_pkg;
     l2_way_t    way;
     l2_state_e  state;   // state installed: from the grant, M when a STORE was performed
     logic       poison;  // the line arrived poisoned
+    logic       upg;     // COMP_UPG: state M into the way that holds the line, no data
   } fill_issue_t;
 
   typedef struct packed {
@@ -219,6 +220,7 @@ package wf_l2_pkg;
   typedef struct packed {
     snp_slot_t  slot;
     logic       retry;   // the line's writeback entry is still being copied, issue again
+    logic       drop;    // unexpected snoop: no answer, logged by the snoop unit
     rsp_in_op_e answer;
   } snp_res_t;
 
@@ -283,10 +285,11 @@ package wf_l2_pkg;
 
   // Both beats of a writeback entry to the home after WB_GO.
   typedef struct packed {
-    wb_t       wb;
-    logic      data_valid;  // 0 for a clean line, which memory does not write
-    logic      poison;
-    home_tag_t htag;
+    wb_t        wb;
+    logic       data_valid;  // 0 for a clean line, which memory does not write
+    logic       poison;
+    home_tag_t  htag;
+    line_addr_t addr;
   } wbgo_send_t;
 
   // ERRORS
