@@ -10,3 +10,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/wf_pkg.sv" -match "Bits of function vari
 // Every other module's rst_ni is both the asynchronous clear of its flops and the disable of its
 // concurrent assertions, which Verilator counts as a synchronous use of the same net.
 lint_off -rule SYNCASYNCNET -file "*rtl/wf_*.sv"
+
+// The L2 imports the fabric's flits and widths from the shared packages and leaves the home
+// node's own sizes and records unused.
+lint_off -rule UNUSEDPARAM -file "*rtl/wf_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "*rtl/wf_cfg_*_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/l2/wf_l2_pkg.sv" -match "Bits of function variable*"
+lint_off -rule SYNCASYNCNET -file "*rtl/l2/wf_*.sv"

@@ -22,10 +22,12 @@ module wf_l2
     output logic snp_crd_rtn_o,
     output logic rsp_out_valid_o,
     output rsp_in_flit_t rsp_out_o,
+    output slice_id_t rsp_out_slice_o,
     input logic rsp_in_valid_i,
     input rsp_out_flit_t rsp_in_i,
     output logic dat_out_valid_o,
     output l2_dat_out_t dat_out_o,
+    output slice_id_t dat_out_slice_o,
     input logic dat_out_crd_i,
     input logic dat_in_valid_i,
     input l2_dat_in_t dat_in_i,
@@ -88,11 +90,15 @@ module wf_l2
   l2_state_e [NumWb-1:0] wb_state;
   wb_mask_t wb_copy_busy;
   wb_mask_t wb_poison;
+  logic wb_avail;
+  wb_t wb_avail_idx;
   wb_mask_t wb_free;
   wb_mask_t putx_req;
   wb_mask_t putx_sent;
   logic wb_copy_done_valid;
   wb_t wb_copy_done;
+  logic wb_read_done_valid;
+  wb_t wb_read_done;
   logic wbgo_valid;
   logic wbgo_ready;
   wbgo_send_t wbgo;
@@ -123,6 +129,7 @@ module wf_l2
   logic cack_valid;
   logic cack_ready;
   home_tag_t cack_htag;
+  slice_id_t cack_slice;
   logic tag_err_valid;
   l2_err_evt_t tag_err;
   logic data_err_valid;
@@ -161,6 +168,8 @@ module wf_l2
       .core_issue_o(core_issue),
       .core_res_valid_i(core_res_valid),
       .core_res_i(core_res),
+      .mshr_alloc_valid_i(mshr_alloc_valid),
+      .mshr_alloc_mshr_i(mshr_alloc.mshr),
       .mshr_free_i(mshr_free),
       .wb_free_i(wb_free),
       .fill_ready_valid_i(fill_ready_valid),
@@ -228,6 +237,8 @@ module wf_l2
       .wb_state_i(wb_state),
       .wb_copy_busy_i(wb_copy_busy),
       .wb_poison_i(wb_poison),
+      .wb_avail_i(wb_avail),
+      .wb_avail_idx_i(wb_avail_idx),
       .tag_err_valid_o(tag_err_valid),
       .tag_err_o(tag_err),
       .inject_tag_i(inject_tag),
@@ -279,6 +290,7 @@ module wf_l2
       .cack_valid_o(cack_valid),
       .cack_ready_i(cack_ready),
       .cack_htag_o(cack_htag),
+      .cack_slice_o(cack_slice),
       .req_valid_o(req_valid_o),
       .req_o(req_o),
       .req_crd_i(req_crd_i),
@@ -305,11 +317,17 @@ module wf_l2
       .wb_state_o(wb_state),
       .wb_copy_busy_o(wb_copy_busy),
       .wb_poison_o(wb_poison),
+      .wb_avail_o(wb_avail),
+      .wb_avail_idx_o(wb_avail_idx),
       .wb_free_o(wb_free),
       .putx_req_o(putx_req),
       .putx_sent_i(putx_sent),
       .wb_copy_done_valid_i(wb_copy_done_valid),
       .wb_copy_done_i(wb_copy_done),
+      .dop_valid_i(dop_valid),
+      .dop_i(dop),
+      .wb_read_done_valid_i(wb_read_done_valid),
+      .wb_read_done_i(wb_read_done),
       .wbgo_valid_o(wbgo_valid),
       .wbgo_ready_i(wbgo_ready),
       .wbgo_o(wbgo),
@@ -333,11 +351,13 @@ module wf_l2
       .cack_valid_i(cack_valid),
       .cack_ready_o(cack_ready),
       .cack_htag_i(cack_htag),
+      .cack_slice_i(cack_slice),
       .snp_valid_i(snp_valid_i),
       .snp_i(snp_i),
       .snp_crd_rtn_o(snp_crd_rtn_o),
       .rsp_out_valid_o(rsp_out_valid_o),
       .rsp_out_o(rsp_out_o),
+      .rsp_out_slice_o(rsp_out_slice_o),
       .snp_err_valid_o(snp_err_valid),
       .snp_err_o(snp_err)
   );
@@ -354,6 +374,8 @@ module wf_l2
       .bank_ready_o(bank_ready),
       .wb_copy_done_valid_o(wb_copy_done_valid),
       .wb_copy_done_o(wb_copy_done),
+      .wb_read_done_valid_o(wb_read_done_valid),
+      .wb_read_done_o(wb_read_done),
       .wbgo_valid_i(wbgo_valid),
       .wbgo_ready_o(wbgo_ready),
       .wbgo_i(wbgo),
@@ -375,6 +397,7 @@ module wf_l2
       .dp_rsp_o(dp_rsp),
       .dat_out_valid_o(dat_out_valid_o),
       .dat_out_o(dat_out_o),
+      .dat_out_slice_o(dat_out_slice_o),
       .dat_out_crd_i(dat_out_crd_i),
       .data_err_valid_o(data_err_valid),
       .data_err_o(data_err),
