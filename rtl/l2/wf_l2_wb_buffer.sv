@@ -55,6 +55,7 @@ module wf_l2_wb_buffer
   wb_mask_t               stale_q;  // WB_STALE taken, freed once the copy is in
   wb_mask_t               err_q;  // WB_ERR taken, kept until reset
   wb_mask_t               sending_q;  // in the WB_GO output register
+  wb_mask_t               done_q;  // WB_GO beats read, free once no other read is pending
   home_tag_t  [NumWb-1:0] htag_q;
 
   wb_mask_t               alloc_mask;
@@ -132,7 +133,7 @@ module wf_l2_wb_buffer
   wb_t        go_pick;
   logic       go_taken;
 
-  assign go_ready = valid_q & go_q & ~copy_busy_q & ~sending_q;
+  assign go_ready = valid_q & go_q & ~copy_busy_q & ~sending_q & ~done_q;
   assign go_load  = (go_ready != '0) && (!wbgo_valid_q || wbgo_ready_i);
   assign go_taken = wbgo_valid_q && wbgo_ready_i;
 
@@ -176,7 +177,6 @@ module wf_l2_wb_buffer
   wb_mask_t reads_idle;
   wb_mask_t read_start;
   wb_mask_t read_done;
-  wb_mask_t done_q;  // WB_GO beats read, free once no other read is pending
 
   always_comb begin
     read_start = '0;
@@ -237,7 +237,8 @@ module wf_l2_wb_buffer
       go_q <= (go_q & ~free_now) | (rsp_go ? wb_mask_t'(1) << rsp_wb : '0);
       stale_q <= (stale_q & ~free_now) | (rsp_stale ? wb_mask_t'(1) << rsp_wb : '0);
       err_q <= err_q | (rsp_err ? wb_mask_t'(1) << rsp_wb : '0);
-      sending_q <= (sending_q & ~free_now) | (go_load ? wb_mask_t'(1) << go_pick : '0);
+      sending_q <= (sending_q & ~free_now & ~(go_taken ? wb_mask_t'(1) << wbgo_q.wb : '0)) |
+          (go_load ? wb_mask_t'(1) << go_pick : '0);
     end
   end
 
