@@ -16,6 +16,10 @@ MACRO_LIST := rtl/macros.f
 MACRO_FILES := $(shell sed -e 's://.*::' $(MACRO_LIST))
 rtl_list = $(RTL_LIST_DIR)/wf_$(1).f
 
+# The private L2 is a block of its own, built against either fabric build.
+L2_TOP := wf_l2
+l2_list = rtl/l2/wf_l2_$(1).f
+
 # ASAP7
 FLOW_HOME ?= /opt/orfs/flow
 ASAP7_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -30,12 +34,14 @@ ASAP7_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asa
 # The top-level bench is dv (tb.f, top wf_tb) and a unit bench is dv/unit/NAME
 # (files.f, top tb_NAME). A bench list names the testbench sources and C model
 # from the repository root, and a unit bench also names the RTL of its unit.
-TEST_LISTS := $(wildcard dv/tests.txt dv/unit/*/tests.txt)
+HOME_TEST_LISTS := $(filter-out dv/unit/l2_%,$(wildcard dv/tests.txt dv/unit/*/tests.txt))
+TEST_LISTS := $(HOME_TEST_LISTS) $(wildcard dv/unit/l2_*/tests.txt dv/l2/tests.txt)
 KNOWN_ISSUES := dv/known_issues.txt
 SIM_DIR := $(BUILD_DIR)/sim/$(SIM)
 bench_list = $(firstword $(wildcard $(1)/tb.f $(1)/files.f))
-bench_top = $(if $(filter dv,$(1)),wf_tb,tb_$(notdir $(1)))
-bench_rtl = $(if $(filter dv,$(1)),-f $(call rtl_list,$(2)),rtl/wf_cfg_$(2)_pkg.sv rtl/wf_pkg.sv) -f $(MACRO_LIST)
+bench_top = $(if $(filter dv,$(1)),wf_tb,$(if $(filter dv/l2,$(1)),wf_l2_tb,tb_$(notdir $(1))))
+bench_rtl = $(if $(filter dv,$(1)),-f $(call rtl_list,$(2)),$(if $(filter dv/l2,$(1)),-f $(call \
+  l2_list,$(2)),rtl/wf_cfg_$(2)_pkg.sv rtl/wf_pkg.sv)) -f $(MACRO_LIST)
 model_dir = $(SIM_DIR)/$(subst /,_,$(1))_$(2)
 test_model = $(call model_dir,$($(1).bench),$($(1).build))
 
@@ -90,16 +96,24 @@ $(LINT_TARGETS): lint-%:
 	verilator -Wall --lint-only --top-module $(TOP) $(RTL_INCLUDES) $(LINT_WAIVERS) \
 	  -f $(call rtl_list,$*) -f $(MACRO_LIST)
 	slang --top $(TOP) -Werror $(RTL_INCLUDES) -f $(call rtl_list,$*) -f $(MACRO_LIST)
+	verilator -Wall --lint-only --top-module $(L2_TOP) $(RTL_INCLUDES) $(LINT_WAIVERS) \
+	  -f $(call l2_list,$*) -f $(MACRO_LIST)
+	slang --top $(L2_TOP) -Werror $(RTL_INCLUDES) -f $(call l2_list,$*) -f $(MACRO_LIST)
 
 # ELABORATION
-ELAB_TARGETS := $(BUILDS:%=elab-%)
+ELAB_TARGETS := $(BUILDS:%=elab-%) $(BUILDS:%=elab-l2-%)
 .PHONY: $(ELAB_TARGETS)
 elab: $(ELAB_TARGETS)
 
-$(ELAB_TARGETS): elab-%:
+$(BUILDS:%=elab-%): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	@$(call elab_run,$*,$(BUILD_DIR)/elab/$*.log) || \
 	  { echo "elaboration check of the $* build failed, see $(BUILD_DIR)/elab/$*.log" >&2; exit 1; }
+
+$(BUILDS:%=elab-l2-%): elab-l2-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	@$(call elab_run,$*,$(BUILD_DIR)/elab/l2_$*.log,$(L2_TOP),$(call l2_list,$*)) || \
+	  { echo "elaboration check of the L2, $* fabric, failed, see $(BUILD_DIR)/elab/l2_$*.log" >&2; exit 1; }
 
 # SYNTHESIS
 SYNTH_TARGETS := $(BUILDS:%=synth-%)
@@ -262,17 +276,23 @@ perf:
 # COVERAGE
 # The test list runs once in Verilator with line, branch and user coverage, and the merged
 # figures fail below their targets, on an unreached cover point of the test plan or on a test
-# that left no data. It replaces the plain Verilator run in CI.
+# that left no data. It replaces the plain Verilator run of the home node's tests in CI, and
+# the L2's tests run in Verilator apart (test-l2-verilator).
 COVERAGE_EXCLUSIONS := dv/coverage_exclusions.txt
 .PHONY: coverage
 coverage:
 	@rm -rf $(BUILD_DIR)/coverage/data
 	@mkdir -p $(BUILD_DIR)/coverage/data
-	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1; \
+	@$(MAKE) --no-print-directory test SIM=verilator COVERAGE=1 TEST_LISTS="$(HOME_TEST_LISTS)"; \
 	status=$$?; \
 	python3 scripts/coverage.py --run $(BUILD_DIR)/coverage --exclusions $(COVERAGE_EXCLUSIONS) \
 	  --plan doc/test_plan.rst $(if $(COVERAGE_WORST),--worst $(COVERAGE_WORST)) || status=1; \
 	exit $$status
+
+# L2 IN VERILATOR
+.PHONY: test-l2-verilator
+test-l2-verilator:
+	@$(MAKE) --no-print-directory test SIM=verilator TEST_LISTS="$(filter-out $(HOME_TEST_LISTS),$(TEST_LISTS))"
 
 # MUTANTS
 # The faults run three at a time next to other work, and the proofs of the equivalent rows follow.
