@@ -549,3 +549,196 @@ Findings
      - ``top_cack_dat_credit_stall`` (race counter ``cack_wait_dat_credit_stall``),
        ``top_cack_wrap_same_agent`` (``cack_wait_skipped_failed``), ``top_evt_lost_clear``,
        ``top_rcv_count_clear``; no test of a bound of 1 to 3
+
+Private L2 plan
+---------------
+
+The plan of the private L2 was reviewed in the same way before its design work, by one reviewer
+who had no part in it and was given the requirements, the plan and the home's interface
+specification. The rows below keep its findings with the fixes that the L2's interface
+specification and microarchitecture now state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covering test or run
+   * - L1
+     - A miss picks V, held in M, as its victim at its decision stage. An FWD_X for V one stage
+       behind sees V gone from the set through the bypass but not yet in the writeback CAM and
+       answers NODATA. The home gives stale memory to the requester as M, and the later PUTX of V
+       gets WB_STALE.
+     - data corruption
+     - The victim leaves the array and enters the writeback CAM at the same stage, and the bypass
+       carries the move; a snoop that finds the entry's copy still under way waits for it.
+     - ``l2_row_l1_victim_snoop``
+   * - L2
+     - A STORE hits V in way w and reads its beat. A miss in the same set picks way w and copies
+       the beat before the STORE writes it, the STORE then writes into the way reserved for the
+       new line, and the PUTX of V carries the old data.
+     - data corruption
+     - Data ops on one set and way take effect in pipeline order, so the victim copy waits behind
+       the older STORE.
+     - ``l2_row_l2_victim_store``
+   * - L3
+     - R holds D in M, fail-stops and is reset alone before any home times it out. A later FWD_S
+       for D gets NODATA and the requester reads stale memory, and old completions in the fabric
+       match new ids.
+     - data corruption
+     - The L2 is reset only with every home slice and the fabric, and the specification says what
+       its ports do during and after reset.
+     - the system testbench (not yet built)
+   * - L4
+     - R answers FWDED, then a tag error stops R before the forwarded beats leave. The home sends
+       COMP to X, which waits for the data for ever, and X's COMP_ACK wait expires, so a healthy
+       agent is declared failed.
+     - hang
+     - In fail-stop the L2 still sends the data beats of every answer already decided.
+     - ``l2_row_l4_failstop_fwd``
+   * - L5
+     - R's STORE waits on its GETX. R installs the fill and sends COMP_ACK, and Q's GETX takes the
+       line by FWD_X before R's STORE replays behind fills and snoops. Both L2s repeat this without
+       bound.
+     - livelock
+     - The fill performs the requests that wait on its MSHR as far as its grant allows, and
+       COMP_ACK follows them.
+     - ``l2_row_l5_store_race``
+   * - L6
+     - Every poisoned home DAT held its (MSHR, generation) pair until a slice reset. After about
+       128 poisoned reads no MSHR was usable and every later miss waited for ever.
+     - hang
+     - The forwarded beat carries the line address, and a held pair is barred only for its own
+       line.
+     - ``l2_row_l6_held_ids``
+
+The reviewer also worked without a fault: hits in every state, a STORE to E and to S or O, silent S
+and E victims, a PUTX crossing each snoop, a UPG that loses to a GETX, COMP and forwarded data in
+either order, snoops meeting the L2's own request, full MSHRs, writeback buffer, set or core table,
+REQ and DAT-out credits, and the containment of fail-stop by the home's failed-agent rules. The
+recomputed budgets are in "Wedgefield private L2 microarchitecture", section "Budgets".
+
+Private L2 specification
+------------------------
+
+The L2's interface specification and microarchitecture were then reviewed in the same way by a
+reviewer who had no part in them and was given only the requirements and the specifications. Rows
+L7 to L15 keep that review's findings, and rows L16 and L17 were found during the design of the
+units and are kept with them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covering test or run
+   * - L7
+     - Snoop answers, COMP_ACK and home beats carried no home slice. In a fabric of several slices
+       an answer, a COMP_ACK or writeback data could be routed to a slice other than the one that
+       sent the snoop or completion, and the line's own home never got it.
+     - data corruption
+     - The L2 drives the home slice (PA[10:6] of the line) on ``rsp_out_slice_o`` with every
+       RSP-out flit and on ``dat_out_slice_o`` with every home beat, and the fabric routes by them.
+     - the L2 testbench checks the slice of every RSP-out flit and home beat (every L2 test)
+   * - L8
+     - A STORE read a beat with an uncorrectable word, merged its bytes and wrote the beat back
+       with good check bits. A later forward or writeback of the line then sent the garbage word
+       unpoisoned.
+     - data corruption
+     - The STORE completes with an error and writes every uncorrectable word back with two check
+       bits flipped, so the word stays uncorrectable and poisons every beat read from it until the
+       next fill.
+     - ``l2_data_ue``
+   * - L9
+     - DAT out gave forwards fixed priority, so a stream of forwards held writeback and BINV beats
+       past the home's wait for them, and a stream of snoop answers could hold a COMP_ACK past the
+       home's COMP_ACK wait. The home then declared a healthy L2 failed.
+     - hang
+     - Forwarded, BINV and writeback beats take turns beat by beat. A COMP_ACK that has waited two
+       cycles holds new snoops out of the tag pipeline until it has left.
+     - ``l2_dat_out_turns``
+   * - L10
+     - A request parked on an MSHR or writeback entry whose free pulse fell in the same cycle as
+       the park result. The pulse had passed, so the request was never woken.
+     - hang
+     - A park result whose resource was freed in that cycle or the two before wakes the request at
+       once.
+     - the random runs, with the core table's cover point ``park_after_free``
+   * - L11
+     - Held pairs failed three ways. An error DAT held its pair, so 128 retries of a refused read
+       left no usable MSHR. The first late forwarded beat released its pair, and the second late
+       beat then completed a new request of the pair to the same line. A pair held again for a
+       second line lost the hold for the first, whose late beats could complete a new request.
+     - hang, data corruption
+     - No pair is held after a DAT with error. A pair is released only when both late beats have
+       come, or by the release register, and a pair held for two lines is barred for every line
+       until the release register.
+     - ``l2_row_l6_held_ids``, ``l2_dat_error``
+   * - L12
+     - With one home slice only the lines of that slice reach the L2, which is one bank and 32
+       sets, so the hit budgets over random sets and four banks cannot be measured.
+     - specification gap
+     - The L2 testbench's home serves every slice, and the specification states the minimum of 2
+       READ-class REQ credits for the miss figure.
+     - ``make perf`` (not yet built for the L2)
+   * - L13
+     - The specification said both that a younger request to a line starts only after the older
+       has completed and that the fill performs the waiting requests, so two outcomes were
+       allowed for a LOAD behind a miss.
+     - ambiguity
+     - One rule: a request waits behind the youngest earlier request to its line, and the fill of
+       the older one performs it in order as far as the grant allows, before COMP_ACK.
+     - ``l2_secondary_s``, ``l2_secondary_e``
+   * - L14
+     - What a reset does to outstanding core requests, and how a UPG converted by a snoop before
+       its REQ left is sent, were unstated.
+     - specification gap
+     - The core is reset with the L2, and a reset drops its outstanding requests without a
+       response. A UPG converted before its REQ left is sent as GETX.
+     - ``l2_reset_mid``, ``l2_upg_lost_inv``
+   * - L15
+     - The plan made WB_ERR fatal and also had the writeback entry answer snoops until reset. A
+       dirty entry kept after WB_ERR parks every core request to its line for ever.
+     - hang
+     - WB_ERR starts fail-stop, which answers every core request with an error, and the home's
+       failed-agent rules contain the line.
+     - ``l2_wb_err``
+   * - L16
+     - A UPG that the home served as GETX, because it did not list the L2 exactly, had its fill
+       treated as a COMP_UPG. The STOREs merged into the fill buffer were never written to the
+       array and were lost.
+     - data corruption
+     - A UPG completed by DAT or COMP writes its fill data into the way that still holds the line,
+       and only a COMP_UPG skips the data write.
+     - ``l2_upg_as_getx``
+   * - L17
+     - A data read that found an uncorrectable word waited for room for its poison op. The poison
+       op waited for room in a full bank queue, which waited on the data path.
+     - hang
+     - A poison op that finds its queue full is dropped. This is safe because the word stays
+       uncorrectable and every later read reports it again.
+     - no test of a full poison queue
+   * - L18
+     - The reset sweep wrote each set's PLRU word from the PLRU RAM's own read data, which is
+       unknown after power-up. The victim choice then ran on unknown bits and could pick a way
+       that an MSHR had reserved, so a dirty line was overwritten and lost (found by the L2 tests
+       in the four-state simulator, which Verilator's random initial values hid).
+     - data corruption
+     - The sweep writes zero PLRU words. The issue handshakes of the tag pipeline no longer depend
+       on the payload of an idle source.
+     - every L2 test in the default simulator, which checks the victim rule by assertion
+   * - L19
+     - A forward or BINV answered from a writeback entry reads the entry's data later, from the
+       queue of the line's bank. WB_STALE or the WB_GO beats could free the entry first, and a new
+       victim copy into it could overwrite the data that the forward was still to send.
+     - data corruption
+     - The writeback buffer counts the reads that each entry's answers still owe and frees an
+       entry only when none is pending. An entry whose line a snoop took before its PUTX left
+       sends no PUTX and is freed the same way.
+     - ``l2_snoop_wb``; no test holds a bank queue long enough to reach the old window
