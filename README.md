@@ -18,6 +18,21 @@ error injection.
          [RAS: registers, error logs, scrubber, debug window, injection] <--> APB4, irq
 ```
 
+The repository also holds the first companion block of the same fabric, the coherent private L2
+(`wf_l2`): the caching agent that the home serves, 1 MB in 16 ways with MOESI state, 16 MSHRs, an
+8-entry writeback buffer and a 32-entry core request table. It keeps the agent obligations of the
+home's interface specification and adds a forwarded-data beat that goes from owner to requester.
+It is built against either fabric build and has its own documents in `doc/l2/`.
+
+```
+ core req --> [core request table] --> [tag pipeline: 4 banks, ECC, PLRU] <-- [snoop unit] <-- SNP
+ core rsp <--/        ^                     |        |                           |--> RSP out
+                      |               [MSHR file] [writeback buffer]             |
+                      |                 |  ^ RSP in, DAT in      |               |
+                      \---------- [data array and data path] <---/---------------/--> DAT out
+                                  [RAS and APB registers] <--> APB4, irq
+```
+
 ## Builds
 
 | | large | small |
@@ -72,6 +87,10 @@ simulation and lint; synthesis takes the macros from their libraries.
 - `doc/test_plan.rst`: features, protocol rows, meeting points, errors and review rows mapped to
   their tests and cover points, and how `make coverage` counts them.
 - `tools/README.rst`: which tool runs each step.
+- `doc/l2/interface.rst`, `doc/l2/architecture.rst` and `doc/l2/registers.rst`: the L2's
+  interface specification, microarchitecture and registers (C header
+  `sw/include/wf_l2_regs.h`); `doc/l2/test_plan.rst` maps its features and review rows to tests,
+  and `doc/l2/model_messages.rst` and `doc/l2/model_pipeline.rst` record its protocol models.
 
 ## Use
 
@@ -81,15 +100,20 @@ The test command, which CI runs:
 make lint test elab
 ```
 
-- `make lint`: Verilator `-Wall` and slang on both builds.
+- `make lint`: Verilator `-Wall` and slang on both builds, for the home node and for the L2
+  (`rtl/l2/wf_l2_small.f` and `rtl/l2/wf_l2_large.f`).
 - `make test`: the unit and top-level tests of `dv/` in the simulator, with assertions on. It
   prints one line per test and `N passed, N failed`. `tools/README.rst` names the default
   simulator, and `SIM=verilator` runs the same list in Verilator.
   A test that claims a race names its race counters with `+need_cover=`. The counters live in
   `dv/tb/wf_tb_race_cover.sv`, are printed at the end of every test, and fail a test when a named
   one is zero.
-- `make elab`: the synthesis elaboration check of both builds (no latch, loop, undriven or
-  multiply driven net).
+- `make elab`: the synthesis elaboration check of both builds of the home node and of the L2 (no
+  latch, loop, undriven or multiply driven net).
+- `make test` also runs the L2's tests: its top-level testbench in `dv/l2/` (core model, a
+  behavioral home and fabric that follow the home's protocol table, and a C reference model over
+  DPI) and the snoop unit's bench in `dv/unit/l2_snoop/`. `make test-l2-verilator` runs the same L2
+  lists in Verilator.
 - `make mutants`: the deliberate test bugs of `dv/mutants/table.tsv`. Each row's fault is applied
   to a copy of the tree and run against its test, three at a time (`MUTANT_JOBS`), and the proofs
   `dv/mutants/<id>.eqy` and `<id>_*.eqy` of each row marked equivalent run again on its faulty copy. A row is
@@ -111,8 +135,9 @@ make lint test elab
   `dv/coverage_exclusions.txt` with their reasons. `COVERAGE_WORST=N` also lists the unreached
   lines and branches of the N least covered files, and `build/coverage/coverage.info` holds the
   merged data for lcov.
-- `make model`: the rumur protocol models (outside CI; Debian package `rumur`, about 25 minutes on
-  8 cores).
+- `make model`: the rumur protocol models of the home node and of the L2 (outside CI; Debian
+  package `rumur`, about 25 minutes on 8 cores for the home node's, and 14 minutes on four threads
+  for the L2's, `make -C model l2-messages l2-pipeline`).
 - `make pnr`: synthesis, layout of each build under the OpenROAD flow for ASAP7 with
   `syn/config.mk` and `syn/wf_home_node.sdc`, the report check of `scripts/pnr_report.py`,
   equivalence of the routed netlist with the RTL, the reset check from unknown state of
@@ -123,8 +148,9 @@ make lint test elab
   keeps 64 agents, 64 trackers, 16 ways and every datapath width, and has 39 RAM macros instead of
   67. `make synth` always synthesizes and times the full size.
 
-CI runs `make lint test elab`, then `make coverage`, which runs the same tests in Verilator, then
-`make formal` and `make mutants`.
+CI runs `make lint test elab`, then `make coverage`, which runs the home node's tests in Verilator,
+then `make test-l2-verilator`, `make formal` and `make mutants`. Coverage, formal proofs and
+mutants cover the home node only; they are not built for the L2 yet.
 
 ## Measured results
 
@@ -141,13 +167,13 @@ CI runs `make lint test elab`, then `make coverage`, which runs the same tests i
 | Large build, full size, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off) | 0 or more | -163.5 ps | `make synth` |
 | Large build, full size: worst setup slack by the synthesis estimate of the layout | 0 or more | +3 ps | `make synth` |
 | Large build, full size: cells, flip-flops, RAM macros, area | | 310,314, 38,826, 67, 177,999 um2 | `make synth` |
-| Tests | all pass | 166 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run` on the final RTL and testbench; the same list in Verilator under `make coverage` (166 passed) | `make test`, `make coverage` |
+| Tests | all pass | 219 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run` on the final RTL and testbenches (166 of the home node, 50 of the L2's top, 3 of the L2's snoop unit); the home node's 166 in Verilator under `make coverage` and the L2's 53 under `make test-l2-verilator`, all passed | `make test`, `make coverage`, `make test-l2-verilator` |
 | Line coverage of `rtl/` | at least 90% | 99.2% (3,117 of 3,142), in the same run | `make coverage` |
 | Branch coverage of `rtl/` | at least 90% | 97.9% (1,165 of 1,190) | `make coverage` |
 | Cover points of the test plan | none at zero | 275 of 275 reached | `make coverage` |
 | Formal proofs | every proof passes | 9 passed, every one complete (`prove`), the ingress hazard proof by induction, in the clean-clone run of `.ci/run`; see `doc/formal.rst` | `make formal` |
 | Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent, 2 waived, in the same run | `make mutants` |
-| Protocol models | no error | every run of the message model passes and every fault run fails as required, rerun on the final model; the pipeline model, which has no failed agents and did not change, was not rerun; see the model notes for sizes, cuts and run times | `make model` (outside CI) |
+| Protocol models | no error | home node: every run of the message model passes and every fault run fails as required; its pipeline model did not change and was not rerun. L2: every run of both models passes and each of the 13 fault runs fails as required (14 minutes on four threads). See the model notes for sizes, cuts and run times | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
 is full and every allocation evicts after a short warm-up. The all-sets run fills the whole filter
@@ -165,8 +191,8 @@ The timing sign-off is the layout's WC and BC slack at 2.352 ns. The slack of th
 netlist in the table above takes an ideal clock and no buffering, and the estimate beside it adds
 wires, the clock tree and port buffers. Neither replaces the layout figures below.
 
-The steps of `make pnr` ran on both builds at the final RTL of this release, each in its own clone
-of main. The small
+The steps of `make pnr` (both builds, `PNR_BUILDS` at its default) ran once more on the final RTL of
+the home node, in a clean clone of main, while the L2 was being built on the same machine. The small
 build is laid out whole. The large build is laid out with 1,024 filter sets (39 RAM macros) and
 every other size and width of the large configuration, because the whole block did not route:
 with the macros placed by `syn/macro_place.tcl` (halos on their pin sides, register files placed
@@ -183,10 +209,10 @@ final RTL at 1,024 sets left 218 violations at the pin edge of one read-buffer f
 | WC setup and hold slack at 2.352 ns | +479.6 ps, +57.3 ps | +187.9 ps, +48.2 ps |
 | BC setup and hold slack | +1064.3 ps, +10.7 ps | +930.3 ps, +14.5 ps |
 | Ports without a minimum and a maximum delay | 0 | 0 |
-| Routed netlist equal to the RTL | proved (4.6 min) | not proven: the run had not ended after 34 minutes of its 90-minute budget |
+| Routed netlist equal to the RTL | proved (3.1 min, 4.5 GiB) | not proven: ended undecided at its 90-minute budget with 19,420 compare points open (machine loaded); a second run of the step alone, see the known issues |
 | Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized and routed netlist |
 | `top_random_bp_1` on the synthesized netlist | passed | not required |
-| Layout run time, peak memory | 33.2 min, 2.77 GiB | 31.3 min, 6.65 GiB |
+| Layout run time, peak memory | 6.9 min, 2.78 GiB | 65.8 min on a loaded machine, 6.58 GiB |
 
 The equivalence runs treat unknown values of the reference as free and do not check glitches on
 clocks and asynchronous clears, because the reference keeps the reset synchronizer as one register
@@ -195,15 +221,20 @@ delay of the clock tree.
 
 ## Known issues
 
-Main is not release 1.0. On the final RTL every step of `make pnr` passes in both builds (the
-large build at 1,024 filter sets) except one: the equivalence of the large build's routed netlist
-had not ended when this release was prepared, so it is not proven. `make coverage` and
-`make formal` pass, and no known issue is a data corruption or a hang.
+The home node is not yet called release 1.0. On its final RTL every step of `make pnr` passes in
+both builds (the large build at 1,024 filter sets) except one: the equivalence of the large build's
+routed netlist. `make coverage` and `make formal` pass, and no known issue of the home node is a
+data corruption or a hang.
 
-- Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence):
-  not proven. The run had not ended after 34 minutes of its 90-minute budget on six threads, and
-  an earlier run of the same step on an earlier RTL had not ended after 37 minutes. The small
-  build's routed netlist was proved equal in 4.6 minutes.
+- Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence, four
+  threads): not proven. The step is the one that stands in the way of release 1.0. In `make pnr`
+  it shared the machine with builds and simulations of the L2 (load 10 to 16 on 8 cores) and ended
+  undecided at its 90-minute budget with 19,420 compare points open, at a peak of 7.8 GiB. A second
+  run of the step alone (`make pnr-equivalence-large`) had not ended after 54 minutes (3,240 s of
+  its budget) when this work was landed, and shared the machine with a run of `.ci/run` for
+  most of that time. The layout and every other
+  step of that run passed with the figures above, and the small build's routed netlist was proved
+  equal in 3.1 minutes.
 
 - Review findings whose own case no test reaches (`doc/design_review.rst`): a snoop answer checked
   in the cycle its timeout is found (row 48), a PUTX answered WB_STALE after its agent failed while
@@ -250,3 +281,34 @@ had not ended when this release was prepared, so it is not proven. `make coverag
   because the commit decision also runs on the stale row of an idle stage.
 - A test list given to `make test` names its testbench by its own folder, so a list kept outside
   `dv/` does not build.
+
+### Private L2
+
+The L2 is built and tested at its own top against a behavioral home. It is not yet proven against
+the home's RTL, and is not part of the home's release.
+
+- Not built yet: the system testbench with four L2s and the small build of `wf_home_node` (so
+  review row L3, a system reset in mid-traffic, has no test), the L2's figures in `make perf`
+  (LOAD and STORE hit rates and latency, miss throughput, snoop answer time), its synthesis in
+  `make synth`, and its line and branch coverage, formal proofs and mutants. No L2 latency or
+  throughput figure is claimed here.
+- Held transaction ids: a line that memory returns poisoned holds a new (MSHR, generation) pair on
+  every read, and no forwarded data ever releases them. After 128 such reads of one line without a
+  write of the release register, the next miss to that line waits for ever (hang, found by the
+  message model's `held_pair` fault run; `doc/l2/model_messages.rst`). An MSHR whose eight
+  generations are all barred is lost until the release register is written.
+- A WB_GO for a writeback entry in I, which a correct home never sends, is dropped and logged, and
+  the entry stays allocated, so every later request to its line waits for ever.
+- A poison-set op that reaches the tag pipeline after its line was taken and fetched again into the
+  same way marks the new, good copy poisoned (a false error, no data loss).
+- A LOAD that a fill performs on the clean half of a half-poisoned line completes without error,
+  while the same LOAD after the install completes with error, because the line's poison bit covers
+  both halves.
+- Review rows without a test of their own case: L10 (a park on a resource freed in the same cycle,
+  reached only by the random runs, with no counter), L17 (a full poison-set queue) and L19 (a
+  writeback entry freed before a queued forward read its data). Model counterexamples whose cases
+  have no directed test of their own: `mshr_bypass`, `way_bypass`, `walk_wake`, `early_fill` and
+  `stale_early` (`doc/l2/model_pipeline.rst`).
+- Timing of the L2 is estimated only: the tag pipeline's T2 stage at about 2.0 ns of the 2.352 ns
+  period, not synthesized.
+- The pipeline model's `deep` run needs four threads to stay under five minutes (307 s on two).
