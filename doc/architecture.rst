@@ -127,9 +127,11 @@ Snoop dispatch and response collection (``wf_snoop_unit``)
 Memory and data path (``wf_mem_path``)
    A read-buffer slot per tracker takes the two R beats of its read, and DAT-out jobs send them
    to the requester against DAT-out credits. The writeback buffer is reserved before WB_GO or a
-   back-invalidation of an owner, so DAT in never waits for space. A read to a line with a write
-   in the buffer is held until that write's B response, and a write is held while an older write
-   of its line is unanswered.
+   back-invalidation of an owner, so DAT in never waits for space. An entry joins the write queue
+   in the cycle its data becomes complete, and a poisoned fill and a DAT-in completion can join in
+   the same cycle. Rewrites after a write error go ahead of the queue, but a queue head already
+   presented to the write engine is taken first. An entry keeps its line until a write of it is
+   answered OKAY, and until then reads of the line and younger writes of it are held.
 
 RAS unit (``wf_ras``)
    APB4 register file, error capture and counters, interrupt, failed-agent mask, scrubber, debug

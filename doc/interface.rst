@@ -479,7 +479,7 @@ Meeting points
      - the request waits until the back-invalidation of that line completes, then misses and
        allocates afresh; requests behind it stay behind it
    * - A read to a line whose writeback is in the buffer
-     - the read is issued to memory only after that write's B response
+     - the read is issued to memory only after a write of the line is answered OKAY
    * - Two writebacks of one line
      - written to memory in the order their data arrived, the second only after the first's B
    * - Full wait queue, full class FIFO
@@ -501,7 +501,9 @@ The address is the full PA of the line with bits [5:0] zero.
   Either makes both DAT-out beats to the requester poisoned, and an RRESP error is logged.
 * WUSER (1 bit per beat) marks poisoned write data. Poison received on DAT in is written with
   WUSER set.
-* A BRESP other than OKAY is logged, and the line is written once more with WUSER poison. A later write of the same line is not issued until that rewrite's B response.
+* A BRESP other than OKAY is logged, and the line is written again with WUSER poison. The
+  rewrite is repeated after every such response, until a write of the line is answered OKAY, and
+  a later write or read of the same line is not issued before that response.
 * RID and BID must name an issued read or be 0 for writes, and read data of different IDs may
   interleave.
 * ``m_axi_rready_o`` and ``m_axi_bready_o`` rise in the cycle after the initialization sweep ends

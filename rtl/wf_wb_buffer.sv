@@ -65,15 +65,19 @@ module wf_wb_buffer
   typedef enum logic [2:0] {
     ENT_FREE    = 3'd0,
     ENT_RSV     = 3'd1,  // waiting for DAT-in beats
-    ENT_FILLED  = 3'd2,  // data complete, not yet in the write queue
-    ENT_QUEUED  = 3'd3,
-    ENT_WRITE   = 3'd4,  // AW and W issued, waiting for B
-    ENT_REWRITE = 3'd5   // B error, poisoned rewrite queued
+    ENT_QUEUED  = 3'd2,
+    ENT_WRITE   = 3'd3,  // AW and W issued, waiting for B
+    ENT_REWRITE = 3'd4   // B error, poisoned rewrite queued
   } ent_state_e;
 
   typedef logic [WbDepth-1:0] ent_mask_t;
 
   localparam int unsigned CreditW = $clog2(DatInCredits + 1);
+
+  // The write queue's pointers wrap at the buffer depth.
+  if (WbDepth != (1 << EntryW)) begin : g_depth_check
+    $error("WbDepth must be a power of two");
+  end
 
   function automatic logic [EntryW-1:0] ent_first(ent_mask_t mask);
     logic [EntryW-1:0] idx;
@@ -95,7 +99,6 @@ module wf_wb_buffer
   ent_mask_t                      dirty_q;
   ent_mask_t                      poison_q;
   ent_mask_t                      zero_q;
-  ent_mask_t                      rewritten_q;
   ent_mask_t   [WbDepth-1:0]      same_q;  // other entries holding the same line
   ent_mask_t   [WbDepth-1:0]      dep_q;  // older writes of the same line still in flight
   local_addr_t [WbDepth-1:0]      addr_q;
@@ -104,13 +107,11 @@ module wf_wb_buffer
   ent_mask_t                      live;
   ent_mask_t                      in_write;
   ent_mask_t                      awaiting_b;
-  ent_mask_t                      filled;
 
   for (genvar e = 0; e < WbDepth; e++) begin : g_status
     assign live[e] = (state_q[e] != ENT_FREE);
     assign in_write[e] = state_q[e] inside {ENT_QUEUED, ENT_WRITE, ENT_REWRITE};
     assign awaiting_b[e] = state_q[e] inside {ENT_WRITE, ENT_REWRITE};
-    assign filled[e] = (state_q[e] == ENT_FILLED);
   end
 
   // TRACKER MAP
@@ -242,16 +243,62 @@ module wf_wb_buffer
     end
   end
 
-  // WRITE QUEUES
-  // Filled entries enter the write queue one per cycle. A poisoned rewrite goes ahead of the
-  // queue because a younger write of the same line may be waiting for it.
-  logic                   push_valid;
-  logic      [EntryW-1:0] push_entry;
-  logic                   wq_ready;
+  // WRITE QUEUE
+  // Entries join in the order their data became complete. A poisoned fill and a data completion
+  // can land in the same cycle, so the queue takes two entries a cycle, the poisoned fill first.
+  localparam int unsigned WqCountW = EntryW + 1;
+
+  logic                                 data_fill;
+  logic                                 push_first;
+  logic                                 push_second;
+  logic      [  EntryW-1:0]             push_first_entry;
+  ent_mask_t                            push_first_mask;
+  logic      [ WbDepth-1:0][EntryW-1:0] wq_mem_q;
+  logic      [  EntryW-1:0]             wq_wr_ptr_q;
+  logic      [  EntryW-1:0]             wq_rd_ptr_q;
+  logic      [WqCountW-1:0]             wq_count_q;
+  logic                                 wq_valid;
+  logic      [  EntryW-1:0]             wq_head;
+  logic                                 wq_offer;
+  logic                                 wq_pop;
+
+  assign data_fill = din_complete && din_dirty;
+  assign push_first = poison_fill || data_fill;
+  assign push_second = poison_fill && data_fill;
+  assign push_first_entry = poison_fill ? poison_entry : din_entry;
+  assign wq_valid = (wq_count_q != '0);
+  assign wq_head = wq_mem_q[wq_rd_ptr_q];
+
+  always_comb begin
+    push_first_mask = '0;
+    push_first_mask[push_first_entry] = push_first;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_wr_ptr_q <= '0;
+      wq_rd_ptr_q <= '0;
+      wq_count_q  <= '0;
+    end else begin
+      wq_wr_ptr_q <= wq_wr_ptr_q + EntryW'(push_first) + EntryW'(push_second);
+      wq_rd_ptr_q <= wq_rd_ptr_q + EntryW'(wq_pop);
+      wq_count_q <= wq_count_q + WqCountW'(push_first) + WqCountW'(push_second) - WqCountW'(wq_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (push_first) begin
+      wq_mem_q[wq_wr_ptr_q] <= push_first_entry;
+    end
+    if (push_second) begin
+      wq_mem_q[wq_wr_ptr_q+EntryW'(1)] <= din_entry;
+    end
+  end
+
+  // REWRITE QUEUE
+  // A poisoned rewrite goes ahead of the write queue because a younger write of the same line
+  // may be waiting for it.
   logic                   rq_ready;
-  logic                   wq_valid;
-  logic      [EntryW-1:0] wq_head;
-  logic                   wq_pop;
   logic                   rq_valid;
   logic      [EntryW-1:0] rq_head;
   logic                   rq_pop;
@@ -259,23 +306,6 @@ module wf_wb_buffer
   logic                   rewrite_now;
   logic                   free_after_b;
   ent_mask_t              freeing;
-
-  assign push_valid = (filled != '0);
-  assign push_entry = ent_first(filled);
-
-  wf_fifo #(
-      .Width(EntryW),
-      .Depth(WbDepth)
-  ) u_write_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (push_valid),
-      .in_ready_o (wq_ready),
-      .in_data_i  (push_entry),
-      .out_valid_o(wq_valid),
-      .out_ready_i(wq_pop),
-      .out_data_o (wq_head)
-  );
 
   wf_fifo #(
       .Width(EntryW),
@@ -292,21 +322,37 @@ module wf_wb_buffer
   );
 
   // WRITE ISSUE
+  // A write-queue head once presented is held until taken, so that a rewrite queued meanwhile
+  // waits behind it and the request stays stable.
+  logic              wq_held_q;
+  logic              rq_first;
   logic [EntryW-1:0] wr_entry;
 
-  assign wr_entry = rq_valid ? rq_head : wq_head;
-  assign wr_valid_o = rq_valid || (wq_valid && (dep_q[wq_head] == '0));
+  assign rq_first = rq_valid && !wq_held_q;
+  assign wq_offer = wq_valid && (dep_q[wq_head] == '0);
+  assign wr_entry = rq_first ? rq_head : wq_head;
+  assign wr_valid_o = rq_first || wq_offer;
   assign wr_entry_o = wr_entry;
   assign wr_addr_o = addr_q[wr_entry];
   assign wr_poison_o = poison_q[wr_entry];
   assign wr_zero_o = zero_q[wr_entry];
-  assign rq_pop = wr_ready_i && rq_valid;
-  assign wq_pop = wr_ready_i && wr_valid_o && !rq_valid;
+  assign rq_pop = wr_ready_i && rq_first;
+  assign wq_pop = wr_ready_i && wq_offer && !rq_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wq_held_q <= 1'b0;
+    end else begin
+      wq_held_q <= wq_offer && !rq_first && !wr_ready_i;
+    end
+  end
 
   // B RESPONSE
-  assign rewrite_now = b_valid_i && b_error_i && !rewritten_q[b_entry_i];
+  // Every write answered with an error is written again poisoned, and the entry keeps its line
+  // until a write of it is answered OKAY, so reads and younger writes of the line wait.
+  assign rewrite_now = b_valid_i && b_error_i;
   assign rq_push = rewrite_now;
-  assign free_after_b = b_valid_i && !rewrite_now;
+  assign free_after_b = b_valid_i && !b_error_i;
 
   always_comb begin
     freeing = '0;
@@ -329,7 +375,6 @@ module wf_wb_buffer
       dirty_q <= '0;
       poison_q <= '0;
       zero_q <= '0;
-      rewritten_q <= '0;
       same_q <= '0;
       dep_q <= '0;
     end else begin
@@ -342,13 +387,12 @@ module wf_wb_buffer
         end
 
         if (rsv_accept && (rsv_entry == EntryW'(e))) begin
-          state_q[e] <= ENT_RSV;
-          beats_q[e] <= '0;
-          dirty_q[e] <= 1'b0;
+          state_q[e]  <= ENT_RSV;
+          beats_q[e]  <= '0;
+          dirty_q[e]  <= 1'b0;
           poison_q[e] <= 1'b0;
-          zero_q[e] <= 1'b0;
-          rewritten_q[e] <= 1'b0;
-          same_q[e] <= rsv_match & ~freeing;
+          zero_q[e]   <= 1'b0;
+          same_q[e]   <= rsv_match & ~freeing;
         end
 
         if (din_accept && (din_entry == EntryW'(e))) begin
@@ -356,12 +400,12 @@ module wf_wb_buffer
           dirty_q[e] <= din_dirty;
           poison_q[e] <= poison_q[e] || din_q.poison;
           if (din_complete) begin
-            state_q[e] <= din_dirty ? ENT_FILLED : ENT_FREE;
+            state_q[e] <= din_dirty ? ENT_QUEUED : ENT_FREE;
           end
         end
 
         if (poison_fill && (poison_entry == EntryW'(e))) begin
-          state_q[e]  <= ENT_FILLED;
+          state_q[e]  <= ENT_QUEUED;
           poison_q[e] <= 1'b1;
           zero_q[e]   <= 1'b1;
         end
@@ -370,9 +414,11 @@ module wf_wb_buffer
           state_q[e] <= ENT_FREE;
         end
 
-        if (push_valid && (push_entry == EntryW'(e))) begin
-          state_q[e] <= ENT_QUEUED;
-          dep_q[e]   <= same_q[e] & in_write & ~freeing;
+        if (push_first && (push_first_entry == EntryW'(e))) begin
+          dep_q[e] <= same_q[e] & in_write & ~freeing;
+        end
+        if (push_second && (din_entry == EntryW'(e))) begin
+          dep_q[e] <= same_q[e] & (in_write | push_first_mask) & ~freeing;
         end
 
         if (wr_valid_o && wr_ready_i && (wr_entry == EntryW'(e))) begin
@@ -381,9 +427,8 @@ module wf_wb_buffer
 
         if (b_valid_i && (b_entry_i == EntryW'(e))) begin
           if (rewrite_now) begin
-            state_q[e] <= ENT_REWRITE;
+            state_q[e]  <= ENT_REWRITE;
             poison_q[e] <= 1'b1;
-            rewritten_q[e] <= 1'b1;
           end else begin
             state_q[e] <= ENT_FREE;
           end
@@ -475,11 +520,17 @@ module wf_wb_buffer
   `WF_ASSERT_NEVER(BNotWriting_A, b_valid_i && (state_q[b_entry_i] != ENT_WRITE))
   `WF_ASSERT_NEVER(WriteNotQueued_A, wr_valid_o && !in_write[wr_entry])
   `WF_ASSERT_NEVER(WriteAfterWrite_A,
-                   wr_valid_o && !rq_valid && ((same_q[wq_head] & awaiting_b) != '0))
+                   wr_valid_o && !rq_first && ((same_q[wq_head] & awaiting_b) != '0))
   `WF_ASSERT_NEVER(CreditOverflow_A, owed_q > CreditW'(DatInCredits))
   `WF_ASSERT_NEVER(DatInNoCredit_A, dat_in_valid_i && init_done_i && (granted_q == '0))
   `WF_ASSERT_NEVER(GrantedOverflow_A, granted_q > CreditW'(DatInCredits))
-  `WF_ASSERT_NEVER(WriteQueueFull_A, push_valid && !wq_ready)
+  `WF_ASSERT_NEVER(
+      WriteQueueFull_A,
+      (wq_count_q + WqCountW'(push_first) + WqCountW'(push_second)) > WqCountW'(WbDepth))
+  `WF_ASSERT_NEVER(PushTwiceSame_A, push_second && (poison_entry == din_entry))
+  `WF_ASSERT_NEVER(QueueNotFilled_A, push_first && (state_q[push_first_entry] != ENT_RSV))
+  `WF_ASSERT(WqHeadStable_A,
+             wq_offer && !rq_first && !wr_ready_i |=> wq_offer && !rq_first && $stable(wq_head))
   `WF_ASSERT_NEVER(RewriteQueueFull_A, rq_push && !rq_ready)
   `WF_ASSERT_KNOWN(DatInValidKnown_A, dat_in_valid_i)
   `WF_ASSERT(
