@@ -26,7 +26,9 @@ must therefore be reset together with the slice, or drained before ``rst_ni`` is
 fabric then returns its full SNP and DAT-out credit counts as after power-up. An old snoop delivered
 after the sweep would otherwise be answered with an htag that a new allocation of its index
 accepts, an old flit on RSP in or DAT in could be taken by a new wait of the same index, and a
-writeback beat would then be written as another line's data.
+writeback beat would then be written as another line's data. A fabric that is drained rather than
+reset must also drop every REQ and DAT-in credit it holds before ``rst_ni`` is released, because
+the home returns all of them again after the sweep.
 
 While ``rst_ni`` is low, and during the initialization sweep after it, the slice:
 
@@ -44,8 +46,9 @@ shows the outputs low only from the first rising clock edge.
 The sweep writes every row of every filter bank invalid with good ECC. It takes 512 cycles in the
 large build and 256 in the small one, and starts when the synchronized reset is released. When it
 ends, the slice returns its REQ credits (per class) and DAT-in credits, one credit per channel and
-class per cycle, until every credit is returned. The fabric may send a request in the cycle after
-it has received a credit.
+class per cycle, until every credit is returned. Counting the first cycle out of reset as cycle 0,
+the first REQ credit of each class is returned in cycle 512 / 256 and the first DAT-in credit in
+cycle 514 / 258. The fabric may send a request in the cycle after it has received a credit.
 
 The fabric returns its SNP and DAT-out credits to the home in the first cycle out of reset or
 later, and the home accepts them during the sweep. A credit returned earlier, while ``rst_ni`` is
@@ -215,8 +218,8 @@ The home puts the htag on every SNP, COMP, COMP_UPG, WB_GO and DAT out, and agen
 unchanged on every response, COMP_ACK and DAT-in beat. The SNP ``dest`` field has
 one bit per agent, and the fabric delivers a copy of the flit to every agent whose bit is set.
 ``req_agent`` and ``req_txn`` name the requester that a forwarded owner sends its data to. Both
-beats of a DAT carry the same htag, with ``beat`` 0 and then 1. The first holds bytes 0 to 31 of the
-line.
+beats of a DAT carry the same htag, with ``beat`` 0 and then 1. Beats of different DATs may
+interleave on DAT in. The first beat holds bytes 0 to 31 of the line.
 
 Credits and flow control
 ------------------------
@@ -506,8 +509,8 @@ The address is the full PA of the line with bits [5:0] zero.
   a later write or read of the same line is not issued before that response.
 * RID and BID must name an issued read or be 0 for writes, and read data of different IDs may
   interleave.
-* ``m_axi_rready_o`` and ``m_axi_bready_o`` rise in the cycle after the initialization sweep ends
-  and stay high until the next reset.
+* ``m_axi_rready_o`` and ``m_axi_bready_o`` rise in cycle 513 / 257, counted as in Clock and
+  reset, and stay high until the next reset.
 
 Errors, timeouts and recovery
 -----------------------------
@@ -528,15 +531,18 @@ Errors, timeouts and recovery
 
 Snoop timeout. Every snoop has one programmable bound (register ``SNP_TIMEOUT``, in cycles). An
 agent that has not answered when the bound expires is declared failed. It is set in the failed-agent
-mask, the event is logged, and it is left out of every later snoop mask. The mask is cleared only by
-a reset of the slice, because an agent that rejoined with an empty cache would let a later forward
-or recovery read stale memory for a line it held dirty. A requester waiting on a forward to a failed
-owner gets memory data marked poisoned. When a BINV to an owner times out, a QUERY times out with no
-QRY_M, QRY_O or QRY_E answer, or the data after WB_GO never comes within the bound, the home writes
-the line to memory marked poisoned, so every later read returns poison. The COMP_ACK that closes a
-completion is bounded in the same way: an agent that does not acknowledge is declared failed, and the
-tracker or completion-wait entry that waited is released with its epoch advanced. The agent stays
-listed as the owner of any line it was granted, so the failed-owner rules below cover that line.
+mask, the event is logged, and it is left out of every later snoop mask. A snoop timeout declares
+failed and logs only the agents not yet in the failed-agent mask. A tracker whose outstanding
+answers all belong to agents failed by another timeout times out at its own bound without a log. The
+mask is cleared only by a reset of the slice, because an agent that rejoined with an empty cache
+would let a later forward or recovery read stale memory for a line it held dirty. A requester
+waiting on a forward to a failed owner gets memory data marked poisoned. When a BINV to an owner
+times out, a QUERY times out with no QRY_M, QRY_O or QRY_E answer, or the data after WB_GO never
+comes within the bound, the home writes the line to memory marked poisoned, so every later read
+returns poison. The COMP_ACK that closes a completion is bounded in the same way: an agent that does
+not acknowledge is declared failed, and the tracker or completion-wait entry that waited is released
+with its epoch advanced. The agent stays listed as the owner of any line it was granted, so the
+failed-owner rules below cover that line.
 
 Failed agents. A request from a failed agent is refused, because the agent is no longer covered by
 the snoops of other requests. A read-class request (GETS, GETX, UPG) gets the error completion of a
@@ -666,12 +672,14 @@ agent that sends a second COMP_ACK while it has not failed is not protected agai
 equally acknowledge a completion early.
 
 Timeout counting. A snoop's timer starts when its last flit has left the home and runs while any
-answer is outstanding, so an agent that has not answered within the bound is declared failed. The
-wait for writeback data starts when WB_GO has left the home, or when the BINV_DATA answer has been
-taken and every other answer to the BINV is in or has timed out. The waits for writeback data and
-for COMP_ACK count ticks of P cycles, where P is the bound divided by 4 and rounded down, or 1 for a
-bound of 1 to 3. A wait expires five ticks after it starts, between 4P + 1 and 5P cycles, which is
-between one and 1.25 times a bound that is a multiple of 4. A bound of 0 disables every timeout.
+answer is outstanding, so an agent that has not answered within the bound is declared failed. With a
+bound of B, the timer reaches it B cycles after the cycle in which the last SNP flit is on the port,
+and a snoop answer is checked one cycle after it arrives on RSP in. The wait for writeback data
+starts when WB_GO has left the home, or when the BINV_DATA answer has been taken and every other
+answer to the BINV is in or has timed out. The waits for writeback data and for COMP_ACK count ticks
+of P cycles, where P is the bound divided by 4 and rounded down, or 1 for a bound of 1 to 3. A wait
+expires five ticks after it starts, between 4P + 1 and 5P cycles, which is between one and 1.25
+times a bound that is a multiple of 4. A bound of 0 disables every timeout.
 
 Filter errors. A single-bit error is corrected, written back corrected and counted. Each set has a
 parity word beside its tag words. It holds the XOR of the tag word (valid, lost and tag) of every
@@ -691,8 +699,9 @@ recovered. The number of such lines is the number of LOST ways plus the count.
 
 Recovery. A request that hits an UNKNOWN way, or misses in a set in broadcast mode, keeps its line
 and broadcasts QUERY for it to every agent that has not failed, the requester included. The
-answers give the holder set and the owner (the agent that answered E, O or M), and the request is
-then replayed with that result:
+answers give the holder set and the owner (the agent that answered E, O or M). The rebuilt entry
+is EM when the owner is the only holder, O when the owner answered QRY_O beside QRY_S answers, and
+S when every holder answered QRY_S. The request is then replayed with that result:
 
 * hit on an UNKNOWN way: the rebuilt entry is written into that way; with no holder the way is
   served as a miss that allocates into it;

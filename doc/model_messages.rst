@@ -72,10 +72,10 @@ The set is in broadcast mode while it has a LOST way or a non-zero count.
 
 A request that hits an UNKNOWN way, or misses in broadcast mode, broadcasts
 QUERY to every agent not in the failed-agent mask, the requester included.
-The answers are rebuilt into an entry (M or E gives EM with that owner, O
-gives O with the S answers as sharers, S alone gives S, and two owners or S
-beside M or E is an assertion). The request then replays against the rebuilt
-entry:
+The answers are rebuilt into an entry: M or E gives EM with that owner, O
+gives O with the S answers as sharers (the RTL writes EM when no S answer
+came), S alone gives S, and two owners or S beside M or E is an assertion.
+The request then replays against the rebuilt entry:
 
 - a hit goes into its UNKNOWN way
 - a miss with holders goes into a LOST way, which clears it, or, if the set

@@ -72,19 +72,19 @@ Error classes
 The class number c is the bit index in ERR_STATUS, ERR_IRQ_EN, ERR_OVERFLOW and CNT_CLEAR, and the
 index of ERR_COUNT and the capture block.
 
-=== ============== ===============================================================
+=== ============== ====================================================================
 c   Class          Event
-=== ============== ===============================================================
+=== ============== ====================================================================
 0   SF_CE          corrected filter ECC error
 1   SF_UE          uncorrectable filter ECC error
 2   REQ            misrouted request, reserved opcode, or request from a failed agent
 3   RSP_DROP       stale, unknown or unexpected response dropped
 4   TIMEOUT        snoop, writeback-data or COMP_ACK timeout
-5   AXI_RD         AXI read error response
+5   AXI_RD         AXI read error response, one event per read whichever beats failed
 6   AXI_WR         AXI write error response
 7   DAT_DROP       DAT-in beat dropped (not accepted by any writeback wait)
-8   DAT_POISON     poisoned writeback data received
-=== ============== ===============================================================
+8   DAT_POISON     poisoned DAT-in beat accepted by a writeback wait, one event per beat
+=== ============== ====================================================================
 
 Register fields
 ---------------
@@ -122,6 +122,9 @@ Field   Bits    Access Reset   Meaning
 CYCLES  15:0    RW     1024    bound of the snoop, writeback-data and COMP_ACK timeouts in
                                cycles, 0 disables them
 ======= ======= ====== ======= ===============================================================
+
+A write applies at once, also to waits already running. A snoop timer counts on while the bound
+is 0. A wait counted in ticks keeps the ticks it has counted, but a bound of 0 clears them.
 
 SCRUB_INTERVAL, SCRUB_STATUS, SCRUB_PASSES
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -217,7 +220,9 @@ CTRL.REPEAT      3       RW     0       0 inject once, 1 inject again after ever
                                         filter row writes
 CTRL.ARM         4       RW     0       enable injection; cleared by hardware after a single
                                         injection
-CTRL.ACTIVE      5       RO     0       an injection request is pending at the filter
+CTRL.ACTIVE      5       RO     0       an injection request is pending at the filter. ARM
+                                        written before the initialization sweep ends
+                                        raises the request, and ACTIVE, when the sweep ends
 CTRL.PERIOD      31:16   RW     0       spacing N of repeated injections in filter row writes,
                                         0 and 1 select every write
 COUNT.COUNT      31:0    RO     0       injections applied, saturating
@@ -262,7 +267,8 @@ For class REQ, CAP_LOC.SYNDROME holds the request's opcode in bits 2:0, a slice 
 and a request from a failed agent in bit 4. A WB_GO refused after lookup because its agent has
 failed is logged by the tracker table in the same way, with the address of the line written
 poisoned. The unit that reports an error fills only the fields that apply to it. The others hold
-what that unit drove, normally 0.
+what that unit drove, normally 0. An AXI_RD event fills only CAP_SRC.IDX, with the ARID of the
+read.
 
 Interrupt
 ---------
@@ -284,6 +290,9 @@ cycle keeps them apart:
 * the memory path does the same for the AXI read errors, the DAT-in beats and the AXI write errors,
 * the tracker table serves one expired wait or refused WB_GO per cycle, and the others wait for
   their turn.
+
+An op of the filter pipeline reports at most one event, SF_UE when a word it read was
+uncorrectable and SF_CE otherwise.
 
 The timeout walk holds back its next event until the last one is taken, and the tracker table
 reports straight to the registers, so neither loses an event. An event of an RSP-in lane or of the
