@@ -501,9 +501,10 @@ is in M or O. Any other RSP-in flit with txn[7] = 1 is dropped, logged as a prot
 changes nothing. This covers a WB_GO to an entry in I, which then stays allocated. On the answer:
 
 * WB_GO: once the copy of the line from the array is complete, the entry sends the line to the home
-  as two home beats with the htag of WB_GO, ``data_valid`` 1 and the line's poison, and is freed.
-  Entries with a WB_GO send one at a time, the lowest-numbered first. A writeback entry holds only
-  M or O lines, so ``data_valid`` is always 1.
+  as two home beats with the htag of WB_GO, ``data_valid`` 1 and the line's poison. It is freed
+  once both beats are queued for DAT out, so the beats can leave after later REQ flits of the L2,
+  also for the same line. Entries with a WB_GO send one at a time, the lowest-numbered first. A
+  writeback entry holds only M or O lines, so ``data_valid`` is always 1.
 * WB_STALE: the entry is freed, once its copy is complete, and nothing is sent. The entry is
   normally in I, because a snoop has taken the line. An entry still in M or O is discarded too,
   which the home does only for an agent that it has declared failed.
@@ -512,7 +513,8 @@ changes nothing. This covers a WB_GO to an entry in I, which then stays allocate
 
 An entry is freed only when its copy is complete and every forward or BINV answered from it has
 read its data, because these reads wait in the data op queue of the line's bank. Until then a
-request to the line waits for the entry, also after WB_GO has sent its beats or WB_STALE has come.
+request to the line waits for the entry, also after WB_GO has queued its beats or WB_STALE has
+come.
 
 Held transaction ids
 --------------------
@@ -761,6 +763,7 @@ Protocol errors. The L2 drops and logs as PROTOCOL:
 * an INV to a line held in M or E, which returns its SNP credit and sends no answer,
 * an SNP flit that arrives during the sweep or while the snoop queue is full, whose credit is not
   returned,
+* an SNP flit with a reserved opcode (5 to 7), whose credit is returned,
 * an RSP-in flit or home beat that the rules of "Agent protocol" (RSP in, DAT in) do not take,
 * a forwarded beat that those rules do not take, including a beat after a home beat of its request
   and the late beats of a held pair,
