@@ -158,8 +158,8 @@ mutants cover the home node only; they are not built for the L2 yet.
 | --- | --- | --- | --- |
 | Unloaded latency, REQ to ARVALID on a filter miss | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
 | Unloaded latency, REQ to SNP on a filter hit | at most 6 cycles | 6 cycles | `make perf` (`perf_latency`) |
-| Random reads to distinct lines, large build, 128 sets full, 80-cycle memory | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
-| The same over all 2,048 sets, the whole filter full | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
+| Random reads to distinct lines, large build, 128 sets full, 80-cycle memory, 4 SNP credits, agents that answer a snoop and send COMP_ACK without delay | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
+| The same over all 2,048 sets, the whole filter full, with 16 SNP credits and agents that answer a snoop in 4 cycles and send COMP_ACK in 1, as in the architecture note's budget | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
 | The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
 | Small build, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off, which is the layout's) | 0 or more | -199.2 ps | `make synth` |
 | Small build: worst setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers) | 0 or more | +14 ps | `make synth` |
@@ -183,7 +183,7 @@ an interval of 16 cycles (one pass over the sets every 32,768 cycles) in both. T
 injection is drawn at random in proportion to the filter's bits per set, check bits included:
 560 in the tag words (43.0%), 704 in the state words (54.0%) and 39 in the parity word (3.0%). The
 run prints these shares, the injections of each word and the recoveries of the window. All three
-use the fabric latencies of the architecture note and 16 SNP and 16 DAT-out credits. The slack of
+use the fabric latencies of the architecture note and 16 DAT-out credits. The slack of
 the netlist moves by up to about 200 ps between synthesis runs of the same RTL, because it is timed
 before any buffering.
 
