@@ -18,7 +18,9 @@ system must therefore reset or flush the caching agents with it, and the DRAM co
 port must be reset together with the slice (or its traffic drained before ``rst_ni`` falls). Read
 data still queued in the controller for an ARID of the old epoch would otherwise complete a new
 request of the same tracker, and a write burst cut after its first W beat would take its second
-beat from the next write.
+beat from the next write. A line whose writes keep failing is written again after every error
+response, so that traffic does not drain, and the controller must then be reset with the slice.
+Memory keeps that line's old data, unpoisoned, across the reset.
 
 Every epoch is 0 after reset, and the home matches a COMP_ACK, snoop answer or DAT-in beat only by
 its htag and source. Every fabric path of the slice (REQ, SNP, RSP in, RSP out, DAT in and DAT out)
@@ -482,9 +484,11 @@ Meeting points
      - the request waits until the back-invalidation of that line completes, then misses and
        allocates afresh; requests behind it stay behind it
    * - A read to a line whose writeback is in the buffer
-     - the read is issued to memory only after a write of the line is answered OKAY
+     - the read is issued to memory only after every write of the line in the buffer, rewrites
+       included, is answered OKAY
    * - Two writebacks of one line
-     - written to memory in the order their data arrived, the second only after the first's B
+     - written to memory in the order their data arrived, the second only after the first is
+       answered OKAY
    * - Full wait queue, full class FIFO
      - the class stalls and returns no credits; the other class goes on
    * - No completion-wait entry free
@@ -497,16 +501,26 @@ Memory interface
 
 The AXI4 master has 256-bit data and reads and writes whole lines as INCR bursts of two beats
 (ARLEN and AWLEN 1, ARSIZE and AWSIZE 5). ARID is the tracker index (6 / 5 bits). Every write uses
-AWID 0, and writes are issued in the order their data became complete. WSTRB is all ones.
-The address is the full PA of the line with bits [5:0] zero.
+AWID 0, and WSTRB is all ones. The address is the full PA of the line with bits [5:0] zero.
+
+First writes are issued in the order their data became complete. The data of a poisoned write
+that the home makes itself (after a timeout, or for a line of a failed owner) is complete when the
+home decides to write it, and when that is the cycle in which DAT-in data completes, the poisoned
+write goes first. A first write held
+behind an older write of its line holds every later first write. A rewrite after a write error
+goes ahead of every first write not yet presented on AW, and rewrites go in the order of their B
+responses.
 
 * RUSER (1 bit per beat) marks poisoned read data. An RRESP other than OKAY also poisons the line.
   Either makes both DAT-out beats to the requester poisoned, and an RRESP error is logged.
 * WUSER (1 bit per beat) marks poisoned write data. Poison received on DAT in is written with
   WUSER set.
 * A BRESP other than OKAY is logged, and the line is written again with WUSER poison. The
-  rewrite is repeated after every such response, until a write of the line is answered OKAY, and
-  a later write or read of the same line is not issued before that response.
+  rewrite is repeated after every such response until a write of the line is answered OKAY, and
+  until then the line keeps its writeback-buffer entry and no later write or read of it is
+  issued. Memory must therefore answer OKAY to a write of any line after a bounded number of
+  error responses. A line whose writes always fail holds its entry, and every request to it, for
+  good.
 * RID and BID must name an issued read or be 0 for writes, and read data of different IDs may
   interleave.
 * ``m_axi_rready_o`` and ``m_axi_bready_o`` rise in cycle 513 / 257, counted as in Clock and

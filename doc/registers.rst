@@ -81,7 +81,7 @@ c   Class          Event
 3   RSP_DROP       stale, unknown or unexpected response dropped
 4   TIMEOUT        snoop, writeback-data or COMP_ACK timeout
 5   AXI_RD         AXI read error response, one event per read whichever beats failed
-6   AXI_WR         AXI write error response
+6   AXI_WR         AXI write error response, one event per B response
 7   DAT_DROP       DAT-in beat dropped (not accepted by any writeback wait)
 8   DAT_POISON     poisoned DAT-in beat accepted by a writeback wait, one event per beat
 === ============== ====================================================================
@@ -268,7 +268,8 @@ and a request from a failed agent in bit 4. A WB_GO refused after lookup because
 failed is logged by the tracker table in the same way, with the address of the line written
 poisoned. The unit that reports an error fills only the fields that apply to it. The others hold
 what that unit drove, normally 0. An AXI_RD event fills only CAP_SRC.IDX, with the ARID of the
-read.
+read. An AXI_WR event fills CAP_ADDR with the line and CAP_SRC.IDX with the tracker that reserved
+its writeback entry, and every error response is one event, rewrites included.
 
 Interrupt
 ---------
