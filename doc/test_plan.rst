@@ -88,8 +88,11 @@ Features
    * - APB registers, counters, interrupt, scrubber, debug window, injection
      - ``top_regs_access``, ``top_regs_failed``, ``top_ce_words``, ``top_inj_repeat_period``,
        ``top_large_err_rate``; a counter clear meeting an event in ``top_evt_lost_clear``,
-       ``top_rcv_count_clear`` and their large copies
-     - the cg_apb bins, ``race.lost_event_meets_clear``, ``race.rcv_start_meets_clear``
+       ``top_rcv_count_clear`` and their large copies; the W1C of an ERR_STATUS bit meeting an
+       event of its class, with ERR_OVERFLOW, the capture and irq_o checked at every offset, in
+       ``top_err_status_clear`` and ``top_large_err_status_clear``
+     - the cg_apb bins, ``race.lost_event_meets_clear``, ``race.rcv_start_meets_clear``,
+       ``race.err_event_meets_status_clear``
    * - Reset and initialization sweep
      - ``top_reset_async``, ``top_reset_mid``, ``top_reset_first_access``,
        ``top_reset_recovery``; SNP and DAT-out credits from the first cycle out of reset in

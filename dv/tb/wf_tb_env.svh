@@ -480,7 +480,10 @@ class wf_tb_env;
   typedef enum int {
     CS_REQ,  // a request to a fresh line of the broadcast set
     CS_DROPS,  // unexpected COMP_ACKs on both RSP-in lanes for value cycles
-    CS_RECORD  // read the counter at addr and keep the point
+    CS_RECORD,  // read the counter at addr and keep the point
+    CS_ACK,  // one unexpected COMP_ACK from agent value
+    CS_STATUS_START,  // start of a status point: race count and irq_o watch
+    CS_STATUS_RECORD  // read ERR_STATUS, ERR_OVERFLOW and CAP_SRC of RSP_DROP, keep the point
   } clear_step_e;
 
   typedef struct {
@@ -498,6 +501,27 @@ class wf_tb_env;
   int              clear_queries = -1;  // QUERY flits of one point, -1 leaves them unchecked
   int              clear_next_tag = 0;
   int              clear_set;
+
+  // W1C OF A STATUS BIT MEETING AN EVENT
+  // Each point sets ERR_STATUS[RSP_DROP] by a first dropped COMP_ACK, then places a second one
+  // from another agent at an offset from the W1C write of that bit.
+  localparam int StatusFirstAgent = 1;
+  localparam int StatusSecondAgent = 2;
+
+  typedef struct {
+    int              offset;
+    logic [31:0]     status;
+    logic [31:0]     overflow;
+    logic [31:0]     source;    // CAP_SRC under its agent and home index fields
+    logic            irq;
+    bit              irq_fell;  // irq_o was low in some cycle of the point
+    longint unsigned race;
+  } status_point_t;
+
+  status_point_t   status_points     [$];
+  longint unsigned status_race_start;
+  bit              status_watch           = 0;
+  bit              status_irq_fell;
 
   function void clear_step(clear_step_e step, int value = 0, logic [11:0] addr = '0);
     script.push_back('{kind: CMD_CLEAR_SWEEP, agent: 0, op: int'(step), line: '0, line2: '0,
@@ -524,6 +548,40 @@ class wf_tb_env;
     end
   endfunction
 
+  // One point per offset from first to last. A negative offset puts the second event first.
+  function void status_sweep(int first, int last);
+    logic [31:0] drop;
+    drop = 32'(1) << ClsRspDrop;
+    for (int k = first; k <= last; k++) begin
+      // status bit set by the first event, overflow bit clear
+      quiet_point();
+      apb_w(RegErrStatus, drop);
+      apb_w(RegErrOverflow, drop);
+      cmd(CMD_APB_IDLE);
+      clear_step(CS_ACK, StatusFirstAgent);
+      quiet_point();
+      apb_r(RegErrStatus, drop);
+      apb_r(RegErrOverflow, 0);
+      apb_r(reg_cap(ClsRspDrop, 1), StatusFirstAgent, 32'h0000_7F3F);
+      cmd(CMD_APB_IDLE);
+      cmd(CMD_EXPECT_IRQ, 0, 0, '0, 1);
+
+      // second event against the W1C
+      clear_step(CS_STATUS_START);
+      if (k < 0) begin
+        clear_step(CS_ACK, StatusSecondAgent);
+        wait_cycles(-k);
+        apb_w(RegErrStatus, drop);
+      end else begin
+        apb_w(RegErrStatus, drop);
+        wait_cycles(k);
+        clear_step(CS_ACK, StatusSecondAgent);
+      end
+      quiet_point();
+      clear_step(CS_STATUS_RECORD, k);
+    end
+  endfunction
+
   function bit clear_sweep_step(cmd_t c);
     case (clear_step_e'(c.op))
       CS_REQ: begin
@@ -541,6 +599,34 @@ class wf_tb_env;
           ack.src = agent_t'(k % 2 + 1);
           fabric.forge_rsp(ack, k / 2);
         end
+      end
+      CS_ACK: begin
+        rsp_in_flit_t ack;
+        ack = '0;
+        ack.op = RSP_COMP_ACK;
+        ack.src = agent_t'(c.value);
+        fabric.forge_rsp(ack, 0);
+      end
+      CS_STATUS_START: begin
+        status_race_start = clear_race_count;
+        status_watch = 1;
+        status_irq_fell = 0;
+      end
+      CS_STATUS_RECORD: begin
+        if (!clear_read_issued) begin
+          clear_read_issued = 1;
+          apb.read(RegErrStatus);
+          apb.read(RegErrOverflow);
+          apb.read(reg_cap(ClsRspDrop, 1));
+        end
+        if (!apb.idle()) return 0;
+        clear_read_issued = 0;
+        status_watch = 0;
+        status_points.push_back('{offset: c.value, status: apb.results[int'(RegErrStatus)],
+                                overflow: apb.results[int'(RegErrOverflow)],
+                                source: apb.results[int'(reg_cap(ClsRspDrop, 1))] & 32'h0000_7F3F,
+                                irq: last_irq, irq_fell: status_irq_fell,
+                                race: clear_race_count - status_race_start});
       end
       default: begin
         if (!clear_read_issued) begin
@@ -594,6 +680,76 @@ class wf_tb_env;
                k >= meet ? clear_events : 0,
                clear_points[meet].offset
                ));
+  endfunction
+
+  // Before the point whose event met the W1C, the event found the bit set and the write then
+  // cleared it. At that point the event wins over the clear, so the bit stays set and only the
+  // overflow bit records the event. After it, the event finds the bit clear and is captured.
+  // irq_o follows the bit, so it is low for a while at every point but the meeting one.
+  function void status_sweep_check();
+    int          meet;
+    logic [31:0] drop;
+    drop = 32'(1) << ClsRspDrop;
+    meet = -1;
+    foreach (status_points[k]) begin
+      status_point_t p;
+      p = status_points[k];
+      notes.push_back($sformatf(
+                      "status sweep offset %0d: ERR_STATUS %h ERR_OVERFLOW %h CAP_SRC %h irq_o %b fell %0d, race count %0d",
+                      p.offset,
+                      p.status,
+                      p.overflow,
+                      p.source,
+                      p.irq,
+                      p.irq_fell,
+                      p.race
+                      ));
+      if (p.race != 0) begin
+        if (meet >= 0)
+          tb_error(
+              now, $sformatf(
+              "the event met the W1C at offsets %0d and %0d", status_points[meet].offset, p.offset
+              ));
+        else meet = k;
+      end
+    end
+    if (meet < 0) begin
+      tb_error(now, $sformatf("no point of the status sweep reached race counter %s", clear_race));
+      return;
+    end
+    if (meet < 3 || meet + 3 >= status_points.size())
+      tb_error(now, $sformatf(
+               "the event met the W1C at offset %0d, fewer than three points from an end of the sweep",
+               status_points[meet].offset
+               ));
+
+    foreach (status_points[k]) begin
+      status_point_t p;
+      status_point_t e;
+      p = status_points[k];
+      e.status = k >= meet ? drop : 0;
+      e.overflow = k <= meet ? drop : 0;
+      e.source = k <= meet ? StatusFirstAgent : StatusSecondAgent;
+      e.irq = k >= meet;
+      e.irq_fell = k != meet;
+      if (p.status !== e.status || p.overflow !== e.overflow || p.source !== e.source ||
+          p.irq !== e.irq || p.irq_fell != e.irq_fell)
+        tb_error(now, $sformatf(
+                 "W1C at offset %0d (the event meets it at offset %0d): ERR_STATUS %h ERR_OVERFLOW %h CAP_SRC %h irq_o %b fell %0d, expected %h %h %h %b fell %0d",
+                 p.offset,
+                 status_points[meet].offset,
+                 p.status,
+                 p.overflow,
+                 p.source,
+                 p.irq,
+                 p.irq_fell,
+                 e.status,
+                 e.overflow,
+                 e.source,
+                 e.irq,
+                 e.irq_fell
+                 ));
+    end
   endfunction
 
   // TEST DEFAULTS
@@ -1616,6 +1772,7 @@ class wf_tb_env;
 
     mon.check_known(o);
     last_irq = o.irq;
+    if (status_watch && o.irq !== 1'b1) status_irq_fell = 1;
     outputs_busy = o.snp_valid || o.rsp_out_valid || o.dat_out_valid || o.arvalid || o.awvalid ||
         o.wvalid;
     mon.outputs(o);
@@ -1705,6 +1862,7 @@ class wf_tb_env;
     end
     if (fabric.early_credits) credit_final_check();
     if (clear_points.size() != 0) clear_sweep_check();
+    if (status_points.size() != 0) status_sweep_check();
     foreach (notes[k]) $display("note: %s", notes[k]);
     if (cfg.verbose || rows.size() == 0) ref_print_rows();
     ref_print_queries();

@@ -7,13 +7,16 @@ module wf_tb_race_cover
 ) (
     input logic                                       clk_i,
     input logic                                       rst_ni,
-    // credits after reset and counter clears
+    // credits after reset, counter and status clears
     input logic                                       snp_crd_i,
     input logic                                       dat_out_crd_i,
     input logic          [NumErrClasses-1:0]          lost_i,
     input logic                                       lost_clear_i,
     input logic                                       rcv_start_i,
     input logic                                       rcv_clear_i,
+    input logic          [NumErrClasses-1:0]          status_i,
+    input logic          [NumErrClasses-1:0]          status_clear_i,
+    input logic          [NumErrClasses-1:0]          err_hit_i,
     // requests and snoops
     input logic                                       req_valid_i,
     input req_flit_t                                  req_i,
@@ -83,10 +86,11 @@ module wf_tb_race_cover
 
   // COUNTERS
   typedef enum int {
-    // credits after reset and counter clears
+    // credits after reset, counter and status clears
     CntCreditFirstCycle,
     CntLostEventMeetsClear,
     CntRcvStartMeetsClear,
+    CntErrEventMeetsStatusClear,
     // hazard CAM, wait queue and hand-off
     CntHeadOnRelease,
     CntHandoff,
@@ -145,6 +149,7 @@ module wf_tb_race_cover
       "credit_first_cycle",
       "lost_event_meets_clear",
       "rcv_start_meets_clear",
+      "err_event_meets_status_clear",
       "head_on_release",
       "handoff",
       "waiter_holds_line",
@@ -311,10 +316,12 @@ module wf_tb_race_cover
       bit                             stepped;
       cycle++;
 
-      // FIRST CREDITS AND COUNTER CLEARS
+      // FIRST CREDITS, COUNTER AND STATUS CLEARS
       if (reset_q && (snp_crd_i || dat_out_crd_i)) count[CntCreditFirstCycle]++;
       if (lost_clear_i && lost_q != '0) count[CntLostEventMeetsClear]++;
       if (rcv_clear_i && rcv_start_q) count[CntRcvStartMeetsClear]++;
+      // An event of a class whose status bit is set, in the access phase of the W1C of that bit
+      if ((status_i & status_clear_i & err_hit_i) != '0) count[CntErrEventMeetsStatusClear]++;
 
       released = rel_fast_i;
       if (rel_valid_i) released[rel_idx_i] = 1'b1;
@@ -722,6 +729,9 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .lost_clear_i     (u_ras.evt_lost_clear),
     .rcv_start_i      (qry_start_valid),
     .rcv_clear_i      (u_ras.rcv_count_clear),
+    .status_i         (u_ras.status),
+    .status_clear_i   (u_ras.status_clear),
+    .err_hit_i        (u_ras.u_err_log.class_hit),
     .req_valid_i      (req_valid_i),
     .req_i            (req_i),
     .snp_valid_i      (snp_valid_o),
@@ -752,11 +762,12 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .res_valid_i      (res_valid),
     .res_i            (res),
     .sf_write_i       (sf_write),
-    // The only references below the home node's own signals: the counter clears of the RAS unit
-    // above, the class FIFO and wait-queue ports inside ingress, the timeout flags, epochs, agents
-    // and RSP-out grant of the tracker table, the DAT-in check of the writeback buffer and the
-    // RSP-in lanes of the snoop unit. An expired wait that poisons nothing is a COMP_ACK wait, one
-    // that poisons is a writeback-data wait.
+    // The only references below the home node's own signals: the counter clears, the ERR_STATUS
+    // bits and clears and the class hits of the error log in the RAS unit above, the class FIFO
+    // and wait-queue ports inside ingress, the timeout flags, epochs, agents and RSP-out grant of
+    // the tracker table, the DAT-in check of the writeback buffer and the RSP-in lanes of the
+    // snoop unit. An expired wait that poisons nothing is a COMP_ACK wait, one that poisons is a
+    // writeback-data wait.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),

@@ -788,6 +788,16 @@ function bit wf_tb_env::build_ras(string test);
       expected_errors = 1 << ClsRspDrop;
     end
 
+    // W1C OF A STATUS BIT MEETING AN EVENT
+    "err_status_clear": begin
+      clear_race = "err_event_meets_status_clear";
+      apb_w(RegErrIrqEn, 32'(1) << ClsRspDrop);
+      // RSP in is ignored until the initialization sweep is over
+      wait_cycles(600);
+      status_sweep(-10, 6);
+      expected_errors = 1 << ClsRspDrop;
+    end
+
     // WRITE AFTER A FAILED WRITE
     "wr_err_two": begin
       // The write W1 (owner x writes back from O) fails. W2 (sharer y upgrades, stores and
