@@ -172,7 +172,7 @@ mutants cover the home node only; they are not built for the L2 yet.
 | Branch coverage of `rtl/` | at least 90% | 97.9% (1,165 of 1,190) | `make coverage` |
 | Cover points of the test plan | none at zero | 275 of 275 reached | `make coverage` |
 | Formal proofs | every proof passes | 9 passed, every one complete (`prove`), the ingress hazard proof by induction, in the clean-clone run of `.ci/run`; see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 26 killed, 2 proved equivalent, 2 waived, in the same run | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 27 killed, 2 proved equivalent, 1 waived; m037 killed in a run of its row alone, the others in the same run | `make mutants` |
 | Protocol models | no error | home node: every run of the message model passes and every fault run fails as required; its pipeline model did not change and was not rerun. L2: every run of both models passes and each of the 13 fault runs fails as required (14 minutes on four threads). See the model notes for sizes, cuts and run times | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
