@@ -7,6 +7,11 @@ reference model of ``dv/model``, so each test below also checks data, grants and
 This plan maps each feature, protocol table row, meeting point, error case and design review row
 to the tests that exercise it and the cover points that show it was reached.
 
+Every top-level test also checks that two writebacks whose data came whole on DAT in are written
+in the order of their last beats. A write is matched to its writeback by line and data. The
+poisoned writes that the home makes itself (for a timed-out BINV owner, for an expired writeback
+wait, and the rewrite after a B error) have no such beats and are left out of the check.
+
 Coverage
 --------
 
@@ -83,8 +88,10 @@ Features
        ``race.binv_data_after_other_fail``
    * - Poison on AXI and DAT, write ordering, poisoned rewrite
      - ``top_poison_mem``, ``top_poison_wb``, ``top_axi_rd_err``, ``top_axi_wr_err``,
-       ``top_wr_err_two``
-     - the ``axi_*`` points
+       ``top_wr_err_two``; writes in the order their data became complete in
+       ``top_wb_order_random``, ``top_wb_order_random_2``, ``top_wb_order_binv``,
+       ``top_wb_order_expiry`` and their large copies
+     - the ``axi_*`` points, ``race.poison_fill_meets_din``
    * - APB registers, counters, interrupt, scrubber, debug window, injection
      - ``top_regs_access``, ``top_regs_failed``, ``top_ce_words``, ``top_inj_repeat_period``,
        ``top_large_err_rate``; a counter clear meeting an event in ``top_evt_lost_clear``,
@@ -234,6 +241,10 @@ Errors, timeouts and recovery
        DAT-out credits)
      - ``timeout_wb_data``, ``timeout_binv_data``, ``timeout_comp_ack_cw``,
        ``timeout_comp_ack_tracker``, ``race.cack_wait_dat_credit_stall``
+   * - Writebacks whose data completes in the cycle of a poisoned fill (BINV owner timed out,
+       writeback wait expired), written in the order their data became complete
+     - ``top_wb_order_binv``, ``top_wb_order_expiry`` and their large copies
+     - ``race.poison_fill_meets_din``
    * - DAT-in beat checked before, in and after the expiry cycle of its wait
      - ``top_wb_beat_expiry``, ``top_large_wb_beat_expiry``
      - ``race.wb_beat_pre_expiry``, ``race.wb_beat_at_expiry``, ``race.wb_beat_post_expiry``

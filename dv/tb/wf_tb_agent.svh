@@ -61,6 +61,8 @@ class wf_tb_agent;
   bit                 mute_wb;  // no data after WB_GO or BINV_DATA
   bit                 mute_ack;  // no COMP_ACK
   int unsigned        late_delay;  // a withheld answer is sent this late, 0 for never
+  int unsigned        wb_delay;  // cycles from WB_GO to the first writeback beat
+  int unsigned        wb_gap;  // further cycles before the second beat
   bit                 dead;
   bit                 failing;  // COMP_ACK withheld, snoops still answered
   bit                 hw_failed;  // the home has reported this agent failed
@@ -109,6 +111,8 @@ class wf_tb_agent;
     mute_wb = 0;
     mute_ack = 0;
     late_delay = 0;
+    wb_delay = 0;
+    wb_gap = 0;
     dead = 0;
     failing = 0;
     hw_failed = 0;
@@ -327,10 +331,11 @@ class wf_tb_agent;
   endfunction
 
   function void send_line(home_tag_t htag, line_addr_t line, bit data_valid,
-                          int unsigned delay = 0);
+                          int unsigned delay = 0, int unsigned gap = 0);
     dat_in_flit_t f;
     line_data_t   d;
     bit           poison;
+    int unsigned  after;
     poison = copies.exists(line) ? copies[line].poison : 0;
     d = copies.exists(line) ? line_data(copies[line].token) : '0;
     if (copies.exists(line))
@@ -342,7 +347,8 @@ class wf_tb_agent;
       f.poison = poison;
       f.data_valid = data_valid;
       f.data = d[b*DataW+:DataW];
-      if (delay != 0) held_dat.push_back('{due: now + delay, flit: f});
+      after = b == 0 ? delay : delay + gap;
+      if (after != 0) held_dat.push_back('{due: now + after, flit: f});
       else dat_q.push_back(f);
     end
   endfunction
@@ -569,7 +575,7 @@ class wf_tb_agent;
           die();
           return;
         end
-        send_line(f.htag, p.line, st != ST_E);
+        send_line(f.htag, p.line, st != ST_E, wb_delay, wb_gap);
         set_state(p.line, ST_I);
         finish(txn);
       end

@@ -60,7 +60,8 @@ class wf_tb_env;
     CMD_EXPECT_NOWHERE,
     CMD_EXPECT_BEAT_GAP,
     CMD_WB_OUTCOME,
-    CMD_WB_SUMMARY
+    CMD_WB_SUMMARY,
+    CMD_EXPECT_WRITE_PAIRS
   } cmd_e;
 
   // Flits of CMD_PARK, CMD_UNPARK and CMD_CREDIT_HOLD
@@ -129,7 +130,8 @@ class wf_tb_env;
     AG_MUTE_SNP,
     AG_MUTE_WB,
     AG_MUTE_ACK,
-    AG_LATE_DELAY
+    AG_LATE_DELAY,
+    AG_WB_DELAY  // value: cycles to the first writeback beat, in bits 31:16 to the second
   } agent_field_e;
 
   // REGISTER OFFSETS
@@ -273,6 +275,28 @@ class wf_tb_env;
   int          wb_ranks            [3];
   string       wb_list;
 
+  // WRITE ORDER
+  typedef struct {
+    line_addr_t      line;
+    longint unsigned token;
+    bit              poison;
+    longint          cycle;
+  } wb_done_t;
+
+  line_addr_t      order_putx     [int];  // by agent and transaction id
+  line_addr_t      order_line     [int];  // line of an awaited writeback, by agent and home tag
+  bit        [1:0] order_beats    [int];
+  longint unsigned order_token    [int];
+  bit              order_poison   [int];
+  wb_done_t        order_done     [$];  // data complete on DAT in, not yet written
+  bit              order_rewrite  [line_addr_t];
+  int              order_logged;  // writes of the memory's log already taken
+  longint          order_latest;  // latest completion among the writes so far
+  line_addr_t      order_latest_line;
+  longint          order_latest_aw;
+  int unsigned     order_pairs = 0;
+  int unsigned     order_left_out = 0;
+
   // RANDOM RUNS WITH DAMAGE, A FAILING AGENT AND THE THROUGHPUT TARGETS
   typedef enum int {
     RS_TRAFFIC,
@@ -366,6 +390,8 @@ class wf_tb_env;
   extern function void check_regs();
   extern function void check_latency(string what, longint at);
   extern function void report_throughput(bit with_errors = 0);
+  extern function void order_reset();
+  extern function void order_watch(const ref dut_out_t o);
 
   // RANDOM AND PERFORMANCE STEPS
   extern function void random_cmd(random_step_e step, int value = 0, int agent = 0);
@@ -446,6 +472,7 @@ class wf_tb_env;
     wb_first_expired = -1;
     wb_ranks = '{0, 0, 0};
     wb_list = "";
+    order_reset();
     now = 0;
     test_ok = build_random(test) || build(test);
   endfunction
@@ -714,6 +741,7 @@ class wf_tb_env;
         cfg.dat_out_credits = 8;
         fabric_early = 1;
       end
+      "wb_order_binv", "wb_order_expiry": cfg.delay = 1;
       "throughput_all": begin
         cfg.fresh = 1;
         cfg.issue_pct = 100;
@@ -1077,6 +1105,10 @@ class wf_tb_env;
             AG_MUTE_WB: ag.mute_wb = c.value[0];
             AG_MUTE_ACK: ag.mute_ack = c.value[0];
             AG_LATE_DELAY: ag.late_delay = c.value;
+            AG_WB_DELAY: begin
+              ag.wb_delay = c.value & 16'hFFFF;
+              ag.wb_gap   = c.value >> 16;
+            end
             default: ;
           endcase
         end
@@ -1298,6 +1330,12 @@ class wf_tb_env;
           end
         end
         CMD_WB_SUMMARY: wb_summary();
+        CMD_EXPECT_WRITE_PAIRS:
+        check(order_pairs == c.value, $sformatf(
+              "%0d writes matched to the completion of their data on DAT in, expected %0d",
+              order_pairs,
+              c.value
+              ));
         CMD_LATENCY_AR: check_latency("filter miss to ARVALID", mon.last_req_ar);
         CMD_LATENCY_SNP: check_latency("filter hit to SNP", mon.last_req_snp);
         CMD_REGS: begin
@@ -1323,6 +1361,7 @@ class wf_tb_env;
     apb.reset();
     mon.reset();
     ref_reset();
+    order_reset();
     reset_count = 0;
   endfunction
 
@@ -1625,6 +1664,7 @@ class wf_tb_env;
     watch_htags(o);
     fabric.from_home(o);
     mem.sample(o, drv);
+    order_watch(o);
     apb.sample(o);
     fabric.deliver();
 
@@ -1705,6 +1745,11 @@ class wf_tb_env;
     end
     if (fabric.early_credits) credit_final_check();
     if (clear_points.size() != 0) clear_sweep_check();
+    notes.push_back($sformatf(
+                    "write order: %0d writes checked against the order their data came in, %0d left out",
+                    order_pairs,
+                    order_left_out
+                    ));
     foreach (notes[k]) $display("note: %s", notes[k]);
     if (cfg.verbose || rows.size() == 0) ref_print_rows();
     ref_print_queries();

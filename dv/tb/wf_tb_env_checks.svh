@@ -357,3 +357,107 @@ function void wf_tb_env::report_throughput(bit with_errors = 0);
     tb_error(now, $sformatf(
              "throughput %0.3f below %0.3f", rate, real'(cfg.min_tput_permille) / 1000.0));
 endfunction
+
+// WRITE ORDER
+// Two writebacks whose data came whole on DAT in are written in the order of their last beats
+// at the port. A write is matched to its completion by line and data. The poisoned write of an
+// expired writeback wait or of a BINV owner that timed out holds data made by the home, and so
+// does the poisoned rewrite after a B error, so these writes have no completion cycle at the
+// ports and are left out.
+function void wf_tb_env::order_reset();
+  order_putx.delete();
+  order_line.delete();
+  order_beats.delete();
+  order_token.delete();
+  order_poison.delete();
+  order_done.delete();
+  order_rewrite.delete();
+  order_logged = 0;
+  order_latest = -1;
+  order_latest_line = '0;
+  order_latest_aw = -1;
+endfunction
+
+function void wf_tb_env::order_watch(const ref dut_out_t o);
+  int key;
+  int src;
+
+  // line of every writeback the home waits for
+  if (drv.req_valid && drv.req.op == REQ_PUTX)
+    order_putx[(int'(drv.req.src) << 8) | int'(drv.req.txn)] = drv.req.addr;
+  if (o.rsp_out_valid && o.rsp_out.op == RSPO_WB_GO) begin
+    key = (int'(o.rsp_out.dest) << 16) | int'(o.rsp_out.htag);
+    order_beats.delete(key);
+    if (order_putx.exists((int'(o.rsp_out.dest) << 8) | int'(o.rsp_out.txn)))
+      order_line[key] = order_putx[(int'(o.rsp_out.dest) << 8) | int'(o.rsp_out.txn)];
+    else order_line.delete(key);
+  end
+  if (o.snp_valid && o.snp.op == SNP_BINV)
+    for (int a = 0; a < NumAgents; a++)
+    if (o.snp.dest[a]) begin
+      key = (a << 16) | int'(o.snp.htag);
+      order_beats.delete(key);
+      order_line[key] = o.snp.addr;
+    end
+
+  // dirty data complete on DAT in, without the late beats of an agent that stopped answering
+  src = int'(drv.dat_in.src);
+  if (drv.dat_in_valid && drv.dat_in.data_valid && !fabric.dat_forged && !agents[src].dead) begin
+    key = (src << 16) | int'(drv.dat_in.htag);
+    if (order_line.exists(key)) begin
+      if (!order_beats.exists(key)) begin
+        order_beats[key]  = 2'b00;
+        order_poison[key] = 1'b0;
+      end
+      if (!drv.dat_in.beat) order_token[key] = drv.dat_in.data[63:0];
+      order_beats[key][drv.dat_in.beat] = 1'b1;
+      order_poison[key] |= drv.dat_in.poison;
+      if (order_beats[key] == 2'b11) begin
+        order_done.push_back('{line: order_line[key], token: order_token[key],
+                               poison: order_poison[key], cycle: now});
+        order_beats.delete(key);
+      end
+    end
+  end
+
+  // writes in AW order
+  while (order_logged < mem.write_log.size()) begin
+    wf_tb_memory::write_rec_t w;
+    bit     rewrite;
+    int     match;
+    longint done;
+    w = mem.write_log[order_logged];
+    order_logged++;
+    rewrite = order_rewrite.exists(w.line);
+    if (w.error) order_rewrite[w.line] = 1;
+    else order_rewrite.delete(w.line);
+    match = -1;
+    if (!rewrite)
+      foreach (order_done[k])
+      if (match < 0 && order_done[k].line == w.line && order_done[k].token == w.token &&
+          order_done[k].poison == w.poison)
+        match = k;
+    if (match < 0) begin
+      order_left_out++;
+      continue;
+    end
+    done = order_done[match].cycle;
+    order_done.delete(match);
+    order_pairs++;
+    if (done < order_latest) begin
+      tb_error(now, $sformatf(
+               "line %h written at cycle %0d, its last beat in at cycle %0d, after line %h written at cycle %0d, its last beat in at cycle %0d",
+               w.line,
+               w.aw_cycle,
+               done,
+               order_latest_line,
+               order_latest_aw,
+               order_latest
+               ));
+    end else begin
+      order_latest      = done;
+      order_latest_line = w.line;
+      order_latest_aw   = w.aw_cycle;
+    end
+  end
+endfunction

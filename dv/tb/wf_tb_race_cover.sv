@@ -66,6 +66,8 @@ module wf_tb_race_cover
     input logic                                       din_valid_i,
     input dat_in_flit_t                               din_i,
     input logic                                       din_accept_i,
+    input logic                                       poison_fill_i,
+    input logic                                       din_complete_i,
     input logic                                       dat_out_valid_i,
     input dat_out_flit_t                              dat_out_i,
     input trk_mask_t                                  dout_done_i,
@@ -138,6 +140,7 @@ module wf_tb_race_cover
     CntCackWaitSkippedFailed,
     CntCackWaitDatCreditStall,
     CntBinvOwnerFailUnsent,
+    CntPoisonFillMeetsDin,
     NumCounters
   } counter_e;
 
@@ -190,7 +193,8 @@ module wf_tb_race_cover
       "cack_late_epoch_match",
       "cack_wait_skipped_failed",
       "cack_wait_dat_credit_stall",
-      "binv_owner_fail_unsent"
+      "binv_owner_fail_unsent",
+      "poison_fill_meets_din"
   };
 
   // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
@@ -511,6 +515,11 @@ module wf_tb_race_cover
         beat_taken_q    <= din_accept_i ? trk_mask_t'(1) << t : '0;
       end
 
+      // POISONED FILL BESIDE A DATA COMPLETION
+      // A poisoned fill and a second DAT-in beat complete two buffer entries in one cycle, and
+      // the entry that waits must still be written before entries that complete after it.
+      if (poison_fill_i && din_complete_i) count[CntPoisonFillMeetsDin]++;
+
       // BINV OWNER FAILING BEFORE ITS FLIT
       // The owner was alive at lookup and is left out of the flit that still goes to others.
       if (snp_valid_i && snp_i.op == SNP_BINV && snp_i.htag.idx < home_idx_t'(NumTrk) &&
@@ -754,9 +763,9 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .sf_write_i       (sf_write),
     // The only references below the home node's own signals: the counter clears of the RAS unit
     // above, the class FIFO and wait-queue ports inside ingress, the timeout flags, epochs, agents
-    // and RSP-out grant of the tracker table, the DAT-in check of the writeback buffer and the
-    // RSP-in lanes of the snoop unit. An expired wait that poisons nothing is a COMP_ACK wait, one
-    // that poisons is a writeback-data wait.
+    // and RSP-out grant of the tracker table, the DAT-in check, poisoned fills and data
+    // completions of the writeback buffer and the RSP-in lanes of the snoop unit. An expired wait
+    // that poisons nothing is a COMP_ACK wait, one that poisons is a writeback-data wait.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
@@ -773,6 +782,8 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .din_valid_i      (u_mem_path.u_wb_buffer.din_valid_q),
     .din_i            (u_mem_path.u_wb_buffer.din_q),
     .din_accept_i     (u_mem_path.u_wb_buffer.din_accept),
+    .poison_fill_i    (|u_mem_path.u_wb_buffer.poison_fill),
+    .din_complete_i   (|u_mem_path.u_wb_buffer.din_complete),
     .dat_out_valid_i  (dat_out_valid_o),
     .dat_out_i        (dat_out_o),
     .dout_done_i      (dout_done),

@@ -399,6 +399,111 @@ function bit wf_tb_env::build_race(string test);
       expected_errors = (1 << ClsSfUe) | (1 << ClsTimeout);
       cmd(CMD_DBG_CHECK);
     end
+    "wb_order_binv", "wb_order_expiry": begin
+      // Agents a and b write back their lines while the home fills a third entry with poisoned
+      // data, either the victim of z, which owns a full set and answers no BINV, or the line of
+      // z, whose writeback data never comes. The bound is 8 cycles and the fabric takes one
+      // cycle each way. The beats come in as a0 b0 b1 a1, and each round moves the PUTX of a and
+      // b one cycle later against the BINV or the PUTX of z. At a spacing of four the last beat
+      // of b is taken in the cycle of the poisoned fill and that of a in the next, and the
+      // rounds around it cover a shift of the fill by a few cycles. Each round fails z, so the
+      // slice is reset after it.
+      bit         expiry;
+      int         z;
+      int         a;
+      int         b;
+      int         set;
+      int         rounds;
+      line_addr_t line_a;
+      line_addr_t line_b;
+      line_addr_t line_z;
+      expiry = test == "wb_order_expiry";
+      z      = 3;
+      a      = 1;
+      b      = 2;
+      set    = 86;
+      rounds = 0;
+      line_a = ln(4300, 84);
+      line_b = ln(4301, 85);
+      line_z = ln(4302, 87);
+      for (int space = 1; space <= 7; space++) begin
+        if (!expiry) begin
+          for (int k = 0; k < SfWays; k++) cmd(CMD_REQ, z, int'(REQ_GETX), ln(4400 + k, set), 1);
+          quiet_point();
+        end
+        req(a, REQ_GETX, line_a);
+        req(b, REQ_GETX, line_b);
+        if (expiry) req(z, REQ_GETX, line_z);
+        apb_w(RegSnpTimeout, 32'd8);
+        cmd(CMD_APB_IDLE);
+        agent_cfg(a, AG_WB_DELAY, 3 << 16);
+
+        // the poisoned fill
+        if (expiry) begin
+          agent_cfg(z, AG_MUTE_WB, 1);
+          cmd(CMD_REQ, z, int'(REQ_PUTX), line_z, 0);
+        end else begin
+          agent_cfg(z, AG_MUTE_SNP, 32'h08);
+          cmd(CMD_REQ, r, int'(REQ_GETS), ln(4500, set), 0);
+        end
+
+        // the two writebacks, PUTX of a and b in consecutive cycles
+        wait_cycles(space);
+        cmd(CMD_REQ, a, int'(REQ_PUTX), line_a, 0);
+        cmd(CMD_REQ, b, int'(REQ_PUTX), line_b, 0);
+        poll(RegFailedLo, 32'(1) << z, 32'(1) << z, 300);
+        quiet_point();
+        cmd(CMD_EXPECT_MEM_CLEAN, 0, 0, line_a);
+        cmd(CMD_EXPECT_MEM_CLEAN, 0, 0, line_b);
+        if (expiry) cmd(CMD_EXPECT_MEM_POISON, 0, 0, line_z);
+        else cmd(CMD_EXPECT_MEM_POISON, 0, 0, '0, 2);
+        cmd(CMD_RESET);
+        rounds++;
+      end
+      cmd(CMD_EXPECT_WRITE_PAIRS, 0, 0, '0, 2 * rounds);
+      req(r, REQ_GETS, line_a, 0);
+      cmd(CMD_DBG_CHECK);
+    end
+    "wb_order_random": begin
+      // Rounds of two to four writebacks with no poisoned write near them. Each writer sends its
+      // first beat 0 to 11 cycles after its WB_GO and its second 0 to 9 cycles after that, with
+      // 0 to 4 cycles between the PUTX flits, so the beats of the writebacks meet in every order
+      // and spacing. The order of the writes is checked at the ports in every test.
+      int writers[$];
+      int total;
+      total = 0;
+      for (int round = 0; round < 120; round++) begin
+        int         n;
+        line_addr_t wb_lines[4];
+        n = 2 + int'(rng.below(3));
+        writers.delete();
+        while (writers.size() < n) begin
+          int w;
+          bit taken;
+          w = 1 + int'(rng.below(NumAgents - 1));
+          taken = 0;
+          foreach (writers[k]) if (writers[k] == w) taken = 1;
+          if (!taken) writers.push_back(w);
+        end
+        for (int k = 0; k < n; k++) begin
+          wb_lines[k] = ln(5000 + 4 * round + k, int'(rng.below(SfSets)));
+          cmd(CMD_REQ, writers[k], int'(REQ_GETX), wb_lines[k], 1);
+        end
+        quiet_point();
+        for (int k = 0; k < n; k++)
+        agent_cfg(writers[k], AG_WB_DELAY, int'(rng.below(12)) | (int'(rng.below(10)) << 16));
+        for (int k = 0; k < n; k++) begin
+          cmd(CMD_REQ, writers[k], int'(REQ_PUTX), wb_lines[k], 0);
+          wait_cycles(int'(rng.below(5)));
+        end
+        quiet_point();
+        for (int k = 0; k < n; k++) cmd(CMD_EXPECT_MEM_CLEAN, 0, 0, wb_lines[k]);
+        total += n;
+      end
+      cmd(CMD_EXPECT_WRITE_PAIRS, 0, 0, '0, total);
+      expect_row("putx_em_r", total);
+      cmd(CMD_DBG_CHECK);
+    end
     default: return 0;
   endcase
   return 1;
