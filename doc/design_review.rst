@@ -9,7 +9,9 @@ recovery trackers, failed-owner rules) and reviewed twice in the same way, once 
 to 30) and once as the specification that the RTL implements (rows 31 to 37). The COMP_ACK and DAT-in
 acceptance rules were reviewed once more as specification after they changed (rows 39 to 43). The
 changes of the last round to the specification (the fence of failed agents, credits after reset and
-counter clears) were reviewed twice as specification (rows 44 to 54). This table keeps every
+counter clears) were reviewed twice as specification (rows 44 to 54). The rules of the memory
+write path on write errors and write order were reviewed once as specification after they changed
+(rows 55 to 59). This table keeps every
 finding with its fix and the test or run that covers it. A finding whose test is not written yet
 says so.
 
@@ -549,6 +551,54 @@ Findings
      - ``top_cack_dat_credit_stall`` (race counter ``cack_wait_dat_credit_stall``),
        ``top_cack_wrap_same_agent`` (``cack_wait_skipped_failed``), ``top_evt_lost_clear``,
        ``top_rcv_count_clear``; no test of a bound of 1 to 3
+   * - 55
+     - Every write of one line is answered with an error (a hard memory fault, or a line with no
+       memory behind it). The line is written again after each response for good, its entry and
+       every request to it wait, and sixteen such lines (eight in the small build) hold the whole
+       writeback buffer.
+     - hang, with a memory fault
+     - None in the RTL. A bound on the rewrites would let a later read return the line's old data
+       unpoisoned, because nothing else marks it. The specification makes it a memory obligation
+       to answer OKAY to a write of any line after a bounded number of error responses, and says
+       what a line whose writes always fail holds. Listed in the README known issues.
+     - ``top_axi_wr_err_twice``, ``top_axi_wr_err_many`` and their large copies (two and more
+       error responses in a row, then OKAY); no test of a line that never takes a write
+   * - 56
+     - Two writebacks of one line are in the buffer, and the first is answered OKAY. The
+       meeting-points rows let a read of the line go out then, while the second write is still in
+       the buffer, and the read can return the first write's data.
+     - specification gap
+     - None in the RTL, where a read waits for every entry of its line. The rows now say that a
+       read waits for every write of the line in the buffer, rewrites included, to be answered
+       OKAY, and that a second writeback waits for the first to be answered OKAY.
+     - ``top_wr_err_two``, ``top_axi_wr_err_twice``
+   * - 57
+     - The order rule of writes was broken by every rewrite, which leaves after later writes of
+       other lines, and did not say how two writes that complete in one cycle, a write held for an
+       older write of its line or several waiting rewrites are ordered.
+     - specification gap
+     - None in the RTL. The order now applies to first writes, a poisoned write that the home
+       makes goes ahead of DAT-in data that completes in the same cycle, a held first write holds
+       the later ones, and rewrites go ahead of first writes not yet presented, in the order of
+       their B responses.
+     - ``top_wb_order_binv``, ``top_wb_order_expiry`` and their large copies (race counter
+       ``poison_fill_meets_din``), ``top_wb_order_random``; the write order check of every test
+   * - 58
+     - The capture fields of an AXI_WR event, and whether an error of a rewrite is a new event,
+       were not given.
+     - specification gap
+     - None in the RTL. The register specification gives CAP_ADDR and CAP_SRC.IDX of the event
+       and counts one event per error response.
+     - ``top_axi_wr_err_twice``, ``top_axi_wr_err_many`` (counts); no test reads the capture
+       fields of this class
+   * - 59
+     - The DRAM controller is drained instead of reset while a line keeps failing. The slice
+       writes the line again after every error, so the drain never ends, and memory keeps the
+       line's old data unpoisoned across the reset.
+     - specification gap
+     - None in the RTL. The specification says that the controller must then be reset with the
+       slice, and that memory keeps the old data across the reset.
+     - no test
 
 Private L2 plan
 ---------------
