@@ -83,8 +83,9 @@ Features
        ``race.binv_data_after_other_fail``
    * - Poison on AXI and DAT, write ordering, poisoned rewrite
      - ``top_poison_mem``, ``top_poison_wb``, ``top_axi_rd_err``, ``top_axi_wr_err``,
-       ``top_wr_err_two``
-     - the ``axi_*`` points
+       ``top_wr_err_two``, ``top_axi_wr_err_twice``, ``top_axi_wr_err_many``,
+       ``top_wr_rewrite_stall_*`` and their large copies
+     - the ``axi_*`` points, ``race.rewrite_meets_waiting_write``
    * - APB registers, counters, interrupt, scrubber, debug window, injection
      - ``top_regs_access``, ``top_regs_failed``, ``top_ce_words``, ``top_inj_repeat_period``,
        ``top_large_err_rate``; a counter clear meeting an event in ``top_evt_lost_clear``,
@@ -186,7 +187,10 @@ Meeting points
        ``race.victim_beside_tracker``, ``race.victim_beside_cw``, ``race.victim_beside_waiter``,
        ``race.victim_beside_holding_waiter``, ``cg_commit.outcome.wait_victim``
    * - A read to a line whose writeback is in the buffer
-     - ``top_putx_em_r`` (read after writeback), ``top_random_bp_*``
+     - ``top_putx_em_r`` (read after writeback), ``top_random_bp_*``, ``top_axi_wr_err_twice``
+       and ``top_axi_wr_err_many`` (read asked for while the rewrites go on). The memory model of
+       every test fails an AR of a line while a write of it has no B yet or its last B was an
+       error
      - ``axi_aw_backpressure``, ``axi_w_backpressure``
    * - Two writebacks of one line
      - ``top_wr_err_two``
@@ -221,8 +225,12 @@ Errors, timeouts and recovery
      - ``top_axi_rd_err``, ``top_poison_mem``
      - ``axi_read_error``, ``axi_read_poison``
    * - Write error and poisoned rewrite, poisoned writeback data
-     - ``top_axi_wr_err``, ``top_wr_err_two``, ``top_poison_wb``
-     - ``axi_write_error``
+     - ``top_axi_wr_err``, ``top_wr_err_two``, ``top_poison_wb``; the writeback and its rewrites
+       failing two and four times in a row in ``top_axi_wr_err_twice``,
+       ``top_axi_wr_err_many`` and their large copies; a rewrite queued while a write waits for
+       the write engine in ``top_wr_rewrite_stall_1`` to ``_3``, ``top_large_wr_rewrite_stall_1``
+       and ``_2``
+     - ``axi_write_error``, ``race.rewrite_meets_waiting_write``
    * - Snoop timeouts
      - ``top_timeout_fwd``, ``top_timeout_inv``, ``top_timeout_binv``, ``top_timeout_query``,
        ``top_timeout_query_no_owner``

@@ -100,6 +100,7 @@ typedef struct line_s {
   int nhist, cap;
   int mem_idx;
   int mem_poison;
+  int mem_write_failed; /* the last write of the line failed, memory holds older data */
   int poison_allowed;
   int last_read_valid;
   uint64_t last_read_token;
@@ -752,9 +753,13 @@ WF_DPI void ref_mem_poison(long long line) {
   l->poison_allowed = 1;
 }
 
-WF_DPI void ref_allow_poison(long long line) {
+/* A failed write leaves older data in memory, so the line may only be read poisoned until a
+   poisoned rewrite of it is accepted. */
+WF_DPI void ref_mem_write_error(long long cycle, long long line) {
   line_t *l = find_line((uint64_t)line, 1);
+  note("c%lld mem write 0x%llx failed", cycle, line);
   l->poison_allowed = 1;
+  l->mem_write_failed = 1;
 }
 
 /* DPI: MEMORY */
@@ -764,6 +769,9 @@ WF_DPI void ref_mem_read(long long cycle, long long line, long long token, int p
   l->last_read_token = (uint64_t)token;
   l->last_read_poison = poison;
   note("c%lld mem read 0x%llx token %016llx poison %d", cycle, line, token, poison);
+  if (l->mem_write_failed && !poison)
+    fail(cycle, l->addr, "memory read returned data 0x%016llx without poison after a failed write of the line",
+         (unsigned long long)token);
 }
 
 WF_DPI void ref_mem_write(long long cycle, long long line, long long token, int poison) {
@@ -773,6 +781,7 @@ WF_DPI void ref_mem_write(long long cycle, long long line, long long token, int 
     if (!l->poison_allowed && !l->wb_late && !wb_wait_open(l))
       fail(cycle, l->addr, "memory write with poison, no poisoned data or error reached the line");
     l->mem_poison = 1;
+    l->mem_write_failed = 0;
     /* A victim whose holders have all failed gets no BINV, so its poisoned write is the only
        sign that the entry left the filter. */
     if (l->dir_valid && !l->dir_unknown && !l->dir_lost && !l->binv && !l->active) {
@@ -787,6 +796,10 @@ WF_DPI void ref_mem_write(long long cycle, long long line, long long token, int 
     }
     return;
   }
+  if (l->mem_write_failed)
+    fail(cycle, l->addr, "memory write of 0x%016llx without poison before the failed write was rewritten poisoned",
+         (unsigned long long)token);
+  l->mem_write_failed = 0;
   int i = hist_index(l, (uint64_t)token);
   if (i < 0) {
     fail(cycle, l->addr, "memory write of 0x%016llx, never stored to this line", (unsigned long long)token);

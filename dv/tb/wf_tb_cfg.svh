@@ -19,10 +19,13 @@ class wf_tb_cfg;
   int unsigned bp_snp            = 0;
   int unsigned bp_dat_out        = 0;
   int unsigned bp_axi            = 0;
+  int          bp_aw             = -1;  // AWREADY alone, -1 follows bp_axi
+  int          bp_w              = -1;  // WREADY alone, -1 follows bp_axi
 
   // MEMORY
   int unsigned mem_latency       = 80;
   int unsigned b_latency         = 10;
+  int unsigned b_jitter          = 0;  // largest extra B delay, drawn for every write
   int unsigned rd_err_permille   = 0;
   int unsigned ruser_permille    = 0;
   int unsigned wr_err_permille   = 0;
@@ -93,7 +96,11 @@ class wf_tb_cfg;
     void'($value$plusargs("bp_snp=%d", bp_snp));
     void'($value$plusargs("bp_dat_out=%d", bp_dat_out));
     void'($value$plusargs("bp_axi=%d", bp_axi));
+    void'($value$plusargs("bp_aw=%d", bp_aw));
+    void'($value$plusargs("bp_w=%d", bp_w));
     void'($value$plusargs("mem_latency=%d", mem_latency));
+    void'($value$plusargs("b_latency=%d", b_latency));
+    void'($value$plusargs("b_jitter=%d", b_jitter));
     void'($value$plusargs("rd_err=%d", rd_err_permille));
     void'($value$plusargs("ruser=%d", ruser_permille));
     void'($value$plusargs("wr_err=%d", wr_err_permille));

@@ -60,7 +60,8 @@ class wf_tb_env;
     CMD_EXPECT_NOWHERE,
     CMD_EXPECT_BEAT_GAP,
     CMD_WB_OUTCOME,
-    CMD_WB_SUMMARY
+    CMD_WB_SUMMARY,
+    CMD_REWRITE_CHECK
   } cmd_e;
 
   // Flits of CMD_PARK, CMD_UNPARK and CMD_CREDIT_HOLD
@@ -362,6 +363,7 @@ class wf_tb_env;
   extern function void scan_note(int set);
   extern function void scan_check(cmd_t c);
   extern function void write_order_check(line_addr_t line);
+  extern function void rewrite_check(line_addr_t line, int errors);
   extern function void inj_period_check();
   extern function void check_regs();
   extern function void check_latency(string what, longint at);
@@ -714,6 +716,16 @@ class wf_tb_env;
         cfg.dat_out_credits = 8;
         fabric_early = 1;
       end
+      "axi_wr_err_twice", "axi_wr_err_many": begin
+        cfg.b_latency = 20;
+      end
+      "wr_rewrite_stall": begin
+        cfg.bp_aw     = 60;
+        cfg.bp_w      = 50;
+        cfg.b_latency = 5;
+        cfg.b_jitter  = 25;
+        cfg.rounds    = 40;
+      end
       "throughput_all": begin
         cfg.fresh = 1;
         cfg.issue_pct = 100;
@@ -922,7 +934,8 @@ class wf_tb_env;
           ref_mem_poison(longint'(c.line));
         end
         CMD_MEM_RD_ERR: mem.rd_err_once[c.line] = 1;
-        CMD_MEM_WR_ERR: mem.wr_err_once[c.line] = 1;
+        // value: writes of the line to fail in a row, 0 for one
+        CMD_MEM_WR_ERR: mem.wr_err_left[c.line] = c.value == 0 ? 1 : c.value;
         CMD_WAIT: begin
           if (wait_count < c.value) begin
             wait_count++;
@@ -1200,6 +1213,7 @@ class wf_tb_env;
                 "memory holds line %h written without poison", c.line));
         end
         CMD_WRITE_ORDER: write_order_check(c.line);
+        CMD_REWRITE_CHECK: rewrite_check(c.line, c.value);
         CMD_RESET: begin
           // value bit 1 keeps the traffic going until requests are open and snoops and data are
           // in the fabric

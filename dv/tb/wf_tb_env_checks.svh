@@ -260,6 +260,56 @@ function void wf_tb_env::write_order_check(line_addr_t line);
         ));
 endfunction
 
+// The first errors writes of the line fail. Each failure is followed by a poisoned rewrite,
+// issued after the B of the write before, and the last write is answered OKAY.
+function void wf_tb_env::rewrite_check(line_addr_t line, int errors);
+  wf_tb_memory::write_rec_t w[$];
+  foreach (mem.write_log[k]) if (mem.write_log[k].line == line) w.push_back(mem.write_log[k]);
+  foreach (w[k])
+  notes.push_back($sformatf(
+                  "write %0d of line %h: AW cycle %0d, B cycle %0d, error %0d, poison %0d",
+                  k,
+                  line,
+                  w[k].aw_cycle,
+                  w[k].b_cycle,
+                  w[k].error,
+                  w[k].poison
+                  ));
+  if (w.size() != errors + 1) begin
+    tb_error(now, $sformatf(
+             "line %h written %0d times after %0d write errors, expected %0d",
+             line,
+             w.size(),
+             errors,
+             errors + 1
+             ));
+    return;
+  end
+  check(!w[0].poison, $sformatf("first write of line %h without poison", line));
+  for (int k = 1; k <= errors; k++) begin
+    check(w[k-1].error && w[k].poison, $sformatf(
+          "write %0d of line %h failed and write %0d is poisoned", k - 1, line, k));
+    check(w[k-1].b_cycle >= 0 && w[k].aw_cycle > w[k-1].b_cycle, $sformatf(
+          "write %0d of line %h issued at cycle %0d, after the B of write %0d at cycle %0d",
+          k,
+          line,
+          w[k].aw_cycle,
+          k - 1,
+          w[k-1].b_cycle
+          ));
+  end
+  check(!w[errors].error && w[errors].b_cycle >= 0, $sformatf(
+        "last write of line %h answered OKAY", line));
+
+  // The read of the line is the test's last request, and it must meet the failed write.
+  check(mon.last_req >= 0 && mon.last_req < w[0].b_cycle, $sformatf(
+        "last request reached the home at cycle %0d, before the first B of line %h at cycle %0d",
+        mon.last_req,
+        line,
+        w[0].b_cycle
+        ));
+endfunction
+
 // Repeat mode counts filter row writes. Every request looks its set up once and writes it,
 // and a recovery adds at most two writes (the rebuild and the replay), so the injections
 // applied while armed lie between reqs / PERIOD and (reqs + 2 * queries) / PERIOD, widened

@@ -45,7 +45,11 @@ class wf_tb_memory;
   bit                poisoned     [line_addr_t];
   bit                poison_once  [line_addr_t];
   bit                rd_err_once  [line_addr_t];
-  bit                wr_err_once  [line_addr_t];
+  int unsigned       wr_err_left  [line_addr_t];
+
+  // Writes of a line with AW taken and no B yet, and lines whose last B was an error
+  int unsigned       wr_open      [line_addr_t];
+  bit                wr_failed    [line_addr_t];
 
   rd_job_t           rd_q         [          $];
   bit                rd_busy[int];
@@ -79,7 +83,9 @@ class wf_tb_memory;
     poisoned.delete();
     poison_once.delete();
     rd_err_once.delete();
-    wr_err_once.delete();
+    wr_err_left.delete();
+    wr_open.delete();
+    wr_failed.delete();
     rd_q.delete();
     rd_busy.delete();
     aw_q.delete();
@@ -128,6 +134,10 @@ class wf_tb_memory;
       line_addr_t line;
       line = o.araddr[PaW-1:LineOffsetW];
       void'(check_addr("AR", o.araddr, o.arlen, o.arsize, o.arburst));
+      if (wr_open.exists(line) || wr_failed.exists(line))
+        tb_error(now, $sformatf(
+                 "AR of line %h while a write of it is unanswered or its last B was an error", line
+                 ));
       if (rd_busy.exists(int'(o.arid)))
         tb_error(now, $sformatf("ARID %0d reused in flight", o.arid));
       rd_busy[int'(o.arid)] = 1;
@@ -148,6 +158,8 @@ class wf_tb_memory;
     if (o.awvalid && i.awready) begin
       void'(check_addr("AW", o.awaddr, o.awlen, o.awsize, o.awburst));
       aw_q.push_back('{id: o.awid, line: o.awaddr[PaW-1:LineOffsetW], issued: now});
+      if (wr_open.exists(aw_q[$].line)) wr_open[aw_q[$].line]++;
+      else wr_open[aw_q[$].line] = 1;
     end
     if (o.wvalid && i.wready)
       w_q.push_back('{data: o.wdata, strb: o.wstrb, last: o.wlast, user: o.wuser});
@@ -158,6 +170,7 @@ class wf_tb_memory;
       line_data_t d;
       bit         poison;
       bit         err;
+      longint     due;
       aw = aw_q.pop_front();
       w0 = w_q.pop_front();
       w1 = w_q.pop_front();
@@ -167,13 +180,16 @@ class wf_tb_memory;
       poison = w0.user || w1.user;
       if (!poison && !line_data_ok(d))
         tb_error(now, $sformatf("write of line %h with broken data pattern", aw.line));
-      err = wr_err_once.exists(aw.line) ||
+      err = wr_err_left.exists(aw.line) ||
           (cfg.wr_err_permille != 0 && rng.below(1000) < cfg.wr_err_permille);
-      wr_err_once.delete(aw.line);
+      if (wr_err_left.exists(aw.line)) begin
+        wr_err_left[aw.line]--;
+        if (wr_err_left[aw.line] == 0) wr_err_left.delete(aw.line);
+      end
       writes++;
       if (err) begin
         write_errors++;
-        ref_allow_poison(longint'(aw.line));
+        ref_mem_write_error(now, longint'(aw.line));
       end else begin
         content[aw.line]  = d;
         poisoned[aw.line] = poison;
@@ -181,18 +197,32 @@ class wf_tb_memory;
       end
       write_log.push_back('{line: aw.line, aw_cycle: aw.issued, b_cycle: -1, poison: poison,
                           error: err, token: longint'(d[63:0])});
-      b_q.push_back('{due: now + cfg.b_latency, id: aw.id, resp: err ? 2'b10 : AxiRespOkay,
+      due = now + cfg.b_latency;
+      if (cfg.b_jitter != 0) due += rng.below(cfg.b_jitter + 1);
+      b_q.push_back('{due: due, id: aw.id, resp: err ? 2'b10 : AxiRespOkay,
                     write: write_log.size() - 1});
     end
 
     if (i.bvalid && o.bready) begin
+      line_addr_t line;
       b_active = 0;
       write_log[b_job.write].b_cycle = now;
+      line = write_log[b_job.write].line;
+      if (wr_open.exists(line)) begin
+        wr_open[line]--;
+        if (wr_open[line] == 0) wr_open.delete(line);
+      end
+      if (b_job.resp != AxiRespOkay) wr_failed[line] = 1;
+      else wr_failed.delete(line);
     end
   endfunction
 
   // NEXT CYCLE
   function void drive(ref dut_in_t i);
+    int unsigned aw_pct;
+    int unsigned w_pct;
+    aw_pct = cfg.bp_aw < 0 ? cfg.bp_axi : cfg.bp_aw;
+    w_pct  = cfg.bp_w < 0 ? cfg.bp_axi : cfg.bp_w;
     if (!r_active) begin
       int ready[$];
       foreach (rd_q[k]) if (rd_q[k].due <= now) ready.push_back(k);
@@ -239,8 +269,8 @@ class wf_tb_memory;
     end
 
     arready = !(cfg.bp_axi != 0 && rng.chance(cfg.bp_axi));
-    awready = !(cfg.bp_axi != 0 && rng.chance(cfg.bp_axi));
-    wready = !(cfg.bp_axi != 0 && rng.chance(cfg.bp_axi));
+    awready = !(aw_pct != 0 && rng.chance(aw_pct));
+    wready = !(w_pct != 0 && rng.chance(w_pct));
     i.arready = arready;
     i.awready = awready;
     i.wready = wready;

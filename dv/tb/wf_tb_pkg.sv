@@ -53,7 +53,10 @@ package wf_tb_pkg;
     int poison
   );
   import "DPI-C" function void ref_mem_poison(longint line);
-  import "DPI-C" function void ref_allow_poison(longint line);
+  import "DPI-C" function void ref_mem_write_error(
+    longint cycle,
+    longint line
+  );
   import "DPI-C" function void ref_mem_read(
     longint cycle,
     longint line,

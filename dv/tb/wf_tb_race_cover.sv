@@ -78,7 +78,12 @@ module wf_tb_race_cover
     input local_addr_t                                rcv_post_addr_i,
     input logic          [      RcvDepth-1:0]    rcv_queued_i,
     input local_addr_t   [      RcvDepth-1:0]    rcv_queued_addr_i,
-    input logic                                       rcv_leave_i
+    input logic                                       rcv_leave_i,
+    // write requests of the writeback buffer
+    input logic                                       wb_wr_valid_i,
+    input logic                                       wb_wr_ready_i,
+    input logic                                       wb_rq_push_i,
+    input logic                                       wb_rq_valid_i
 );
 
   // COUNTERS
@@ -138,6 +143,7 @@ module wf_tb_race_cover
     CntCackWaitSkippedFailed,
     CntCackWaitDatCreditStall,
     CntBinvOwnerFailUnsent,
+    CntRewriteMeetsWaitingWrite,
     NumCounters
   } counter_e;
 
@@ -190,7 +196,8 @@ module wf_tb_race_cover
       "cack_late_epoch_match",
       "cack_wait_skipped_failed",
       "cack_wait_dat_credit_stall",
-      "binv_owner_fail_unsent"
+      "binv_owner_fail_unsent",
+      "rewrite_meets_waiting_write"
   };
 
   // Pipeline cycles from issue at E to the result, the window in which a retirement must wake an
@@ -581,6 +588,12 @@ module wf_tb_race_cover
         if (!queued) count[CntRcvPostRefused]++;
       end
 
+      // REWRITE MEETING A WAITING WRITE
+      // A write-queue head presented to the write engine and not taken, in the cycle a B error
+      // queues a poisoned rewrite.
+      if (wb_wr_valid_i && !wb_wr_ready_i && !wb_rq_valid_i && wb_rq_push_i)
+        count[CntRewriteMeetsWaitingWrite]++;
+
       // HISTORY UPDATES
       if (req_valid_i && req_i.op inside {REQ_GETS, REQ_GETX, REQ_PUTX}) begin
         k = key(int'(req_i.src), line_local(req_i.addr));
@@ -754,9 +767,9 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .sf_write_i       (sf_write),
     // The only references below the home node's own signals: the counter clears of the RAS unit
     // above, the class FIFO and wait-queue ports inside ingress, the timeout flags, epochs, agents
-    // and RSP-out grant of the tracker table, the DAT-in check of the writeback buffer and the
-    // RSP-in lanes of the snoop unit. An expired wait that poisons nothing is a COMP_ACK wait, one
-    // that poisons is a writeback-data wait.
+    // and RSP-out grant of the tracker table, the DAT-in check and write requests of the writeback
+    // buffer and the RSP-in lanes of the snoop unit. An expired wait that poisons nothing is a
+    // COMP_ACK wait, one that poisons is a writeback-data wait.
     .head_valid_i     ({u_req_ingress.u_wb_fifo.valid_o, u_req_ingress.u_read_fifo.valid_o}),
     .head_i           ({u_req_ingress.u_wb_fifo.head_o, u_req_ingress.u_read_fifo.head_o}),
     .wq_valid_i       (u_req_ingress.u_wait_queue.valid_o),
@@ -785,5 +798,9 @@ bind wf_home_node wf_tb_race_cover u_race_cover (
     .rcv_post_addr_i  (u_ras.u_rcv_queue.post_addr_i),
     .rcv_queued_i     (u_ras.u_rcv_queue.valid_q),
     .rcv_queued_addr_i(u_ras.u_rcv_queue.addr_q),
-    .rcv_leave_i      (u_ras.u_rcv_queue.req_ready_i)
+    .rcv_leave_i      (u_ras.u_rcv_queue.req_ready_i),
+    .wb_wr_valid_i    (u_mem_path.u_wb_buffer.wr_valid_o),
+    .wb_wr_ready_i    (u_mem_path.u_wb_buffer.wr_ready_i),
+    .wb_rq_push_i     (u_mem_path.u_wb_buffer.rq_push),
+    .wb_rq_valid_i    (u_mem_path.u_wb_buffer.rq_valid)
 );

@@ -815,6 +815,57 @@ function bit wf_tb_env::build_ras(string test);
       cmd(CMD_DBG_CHECK);
     end
 
+    // REWRITES AFTER REPEATED WRITE ERRORS
+    "axi_wr_err_twice", "axi_wr_err_many": begin
+      // Memory fails the writeback and its first rewrites and keeps the old line. The read of
+      // y, asked for while the rewrites go on, must wait for the OKAY and return poison.
+      int errors;
+      errors = test == "axi_wr_err_twice" ? 2 : 4;
+      req(x, REQ_GETX, line);
+      cmd(CMD_MEM_WR_ERR, 0, 0, line, errors);
+      cmd(CMD_REQ, x, int'(REQ_PUTX), line, 1);
+      cmd(CMD_WAIT_AGENT, x);
+      cmd(CMD_REQ, y, int'(REQ_GETS), line, 0);
+      quiet_point();
+      cmd(CMD_EXPECT_POISON, y, 0, line, 1);
+      cmd(CMD_EXPECT_MEM_POISON, 0, 0, line);
+      cmd(CMD_REWRITE_CHECK, 0, 0, line, errors);
+      apb_expect(reg_count(ClsAxiWr), errors);
+      apb_expect(reg_cap(ClsAxiWr, 2), 32'(line));
+      expect_row("putx_em_r");
+      expect_row("gets_miss");
+      expected_errors = 1 << ClsAxiWr;
+      cmd(CMD_DBG_CHECK);
+    end
+    "wr_rewrite_stall": begin
+      // Each round five owners write back at once under AW and W backpressure. The first
+      // writeback fails, so that its B comes while the later writes are queued or in flight,
+      // and the B delay of 5 to 30 cycles moves the rewrite along the queue's drain.
+      int owners;
+      owners = 5;
+      for (int round = 0; round < int'(cfg.rounds); round++) begin
+        line_addr_t round_lines[5];
+        for (int k = 0; k < owners; k++) begin
+          round_lines[k] = ln(3100 + 8 * round + k, 130 + k);
+          cmd(CMD_REQ, 1 + k, int'(REQ_GETX), round_lines[k], 1);
+        end
+        quiet_point();
+        cmd(CMD_MEM_WR_ERR, 0, 0, round_lines[0]);
+        for (int k = 0; k < owners; k++) cmd(CMD_REQ, 1 + k, int'(REQ_PUTX), round_lines[k], 1);
+        quiet_point();
+        for (int k = 0; k < owners; k++) begin
+          cmd(CMD_REQ, 1 + owners + k, int'(REQ_GETS), round_lines[k], 0);
+          quiet_point();
+          cmd(CMD_EXPECT_POISON, 1 + owners + k, 0, round_lines[k], int'(k == 0));
+          cmd(k == 0 ? CMD_EXPECT_MEM_POISON : CMD_EXPECT_MEM_CLEAN, 0, 0, round_lines[k]);
+        end
+      end
+      apb_expect(reg_count(ClsAxiWr), cfg.rounds);
+      expect_row("putx_em_r", owners * cfg.rounds);
+      expected_errors = 1 << ClsAxiWr;
+      cmd(CMD_DBG_CHECK);
+    end
+
     // SCRUB-STARTED RECOVERY MEETING A REQUEST
     "scrub_meet": begin
       // Agent 4 answers QUERY 300 cycles late, so each recovery is still open when the other
