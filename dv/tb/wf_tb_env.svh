@@ -386,6 +386,7 @@ class wf_tb_env;
   extern function int scan_way_of(line_addr_t line);
   extern function void scan_note(int set);
   extern function void scan_check(cmd_t c);
+  extern function void line_writes(line_addr_t line, ref wf_tb_memory::write_rec_t w[$]);
   extern function void write_order_check(line_addr_t line);
   extern function void rewrite_check(line_addr_t line, int errors);
   extern function void inj_period_check();

@@ -231,21 +231,26 @@ function void wf_tb_env::scan_check(cmd_t c);
   endcase
 endfunction
 
+// Writes of one line in issue order, each also kept as a note
+function void wf_tb_env::line_writes(line_addr_t line, ref wf_tb_memory::write_rec_t w[$]);
+  foreach (mem.write_log[i]) if (mem.write_log[i].line == line) w.push_back(mem.write_log[i]);
+  foreach (w[i])
+  notes.push_back($sformatf(
+                  "write %0d of line %h: AW cycle %0d, B cycle %0d, error %0d, poison %0d",
+                  i,
+                  line,
+                  w[i].aw_cycle,
+                  w[i].b_cycle,
+                  w[i].error,
+                  w[i].poison
+                  ));
+endfunction
+
 // The first write of the line fails, its poisoned rewrite follows, and the next write is
 // issued only after the rewrite's B response.
 function void wf_tb_env::write_order_check(line_addr_t line);
   wf_tb_memory::write_rec_t w[$];
-  foreach (mem.write_log[k]) if (mem.write_log[k].line == line) w.push_back(mem.write_log[k]);
-  foreach (w[k])
-  notes.push_back($sformatf(
-                  "write %0d of line %h: AW cycle %0d, B cycle %0d, error %0d, poison %0d",
-                  k,
-                  line,
-                  w[k].aw_cycle,
-                  w[k].b_cycle,
-                  w[k].error,
-                  w[k].poison
-                  ));
+  line_writes(line, w);
   if (w.size() != 3) begin
     tb_error(now, $sformatf("line %h written %0d times, expected 3", line, w.size()));
     return;
@@ -264,17 +269,7 @@ endfunction
 // issued after the B of the write before, and the last write is answered OKAY.
 function void wf_tb_env::rewrite_check(line_addr_t line, int errors);
   wf_tb_memory::write_rec_t w[$];
-  foreach (mem.write_log[k]) if (mem.write_log[k].line == line) w.push_back(mem.write_log[k]);
-  foreach (w[k])
-  notes.push_back($sformatf(
-                  "write %0d of line %h: AW cycle %0d, B cycle %0d, error %0d, poison %0d",
-                  k,
-                  line,
-                  w[k].aw_cycle,
-                  w[k].b_cycle,
-                  w[k].error,
-                  w[k].poison
-                  ));
+  line_writes(line, w);
   if (w.size() != errors + 1) begin
     tb_error(now, $sformatf(
              "line %h written %0d times after %0d write errors, expected %0d",
