@@ -589,8 +589,8 @@ Findings
      - specification gap
      - None in the RTL. The register specification gives CAP_ADDR and CAP_SRC.IDX of the event
        and counts one event per error response.
-     - ``top_axi_wr_err_twice``, ``top_axi_wr_err_many`` (counts); no test reads the capture
-       fields of this class
+     - ``top_axi_wr_err_twice``, ``top_axi_wr_err_many`` (count and CAP_ADDR); no test reads
+       CAP_SRC.IDX of this class
    * - 59
      - The DRAM controller is drained instead of reset while a line keeps failing. The slice
        writes the line again after every error, so the drain never ends, and memory keeps the

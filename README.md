@@ -70,8 +70,9 @@ simulation and lint; synthesis takes the macros from their libraries.
   dropped and logged whatever its epoch. COMP_ACK and DAT in are checked against their expected
   agent and epoch, and each is taken only while its home index waits for it, never in the cycle
   its wait expires.
-- Poison on AXI and on DAT, read-after-writeback and write-after-write ordering, poisoned rewrite
-  after a write error.
+- Poison on AXI and on DAT, read-after-writeback and write-after-write ordering, writes in the
+  order their data became complete, and poisoned rewrites after every write error until memory
+  takes the line.
 - APB registers with first-error capture, counters (recoveries and lost events included),
   interrupt, scrubber, debug window and error injection into one word or two tag words of a row;
   C header in `sw/include/wf_home_node_regs.h`.
@@ -161,18 +162,18 @@ mutants cover the home node only; they are not built for the L2 yet.
 | Random reads to distinct lines, large build, 128 sets full, 80-cycle memory, 4 SNP credits, agents that answer a snoop and send COMP_ACK without delay | at least 0.45 lines per cycle | 0.470 | `make perf` (`perf_large_throughput`) |
 | The same over all 2,048 sets, the whole filter full, with 16 SNP credits and agents that answer a snoop in 4 cycles and send COMP_ACK in 1, as in the architecture note's budget | at least 0.45 lines per cycle | 0.466 | `make perf` (`perf_large_throughput_all`) |
 | The same with one injected double-bit filter error per 1,000 requests (tag, state and parity words by their share of the bits) | at least 90% of clean | 0.465 against 0.466, 99.8%; 24 errors in the window (13 tag, 10 state, 1 parity), one per 968 requests, 6 recoveries | `make perf` (`perf_large_err_rate`) |
-| Small build, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off, which is the layout's) | 0 or more | -199.2 ps | `make synth` |
-| Small build: worst setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers) | 0 or more | +14 ps | `make synth` |
-| Small build: cells, flip-flops, RAM macros, area | | 122,972, 19,372, 27, 52,906 um2 | `make synth` |
-| Large build, full size, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off) | 0 or more | -163.5 ps | `make synth` |
+| Small build, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off, which is the layout's) | 0 or more | -125.1 ps | `make synth` |
+| Small build: worst setup slack by the synthesis estimate of the layout (wires, clock tree, port buffers) | 0 or more | +2 ps | `make synth` |
+| Small build: cells, flip-flops, RAM macros, area | | 122,856, 19,365, 27, 52,903 um2 | `make synth` |
+| Large build, full size, slow corner, 2.352 ns: worst setup slack of the synthesized netlist with an ideal clock and no buffering (not the timing sign-off) | 0 or more | -293.7 ps | `make synth` |
 | Large build, full size: worst setup slack by the synthesis estimate of the layout | 0 or more | +3 ps | `make synth` |
-| Large build, full size: cells, flip-flops, RAM macros, area | | 310,314, 38,826, 67, 177,999 um2 | `make synth` |
-| Tests | all pass | 219 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run` on the final RTL and testbenches (166 of the home node, 50 of the L2's top, 3 of the L2's snoop unit); the home node's 166 in Verilator under `make coverage` and the L2's 53 under `make test-l2-verilator`, all passed | `make test`, `make coverage`, `make test-l2-verilator` |
-| Line coverage of `rtl/` | at least 90% | 99.2% (3,117 of 3,142), in the same run | `make coverage` |
-| Branch coverage of `rtl/` | at least 90% | 97.9% (1,165 of 1,190) | `make coverage` |
-| Cover points of the test plan | none at zero | 275 of 275 reached | `make coverage` |
+| Large build, full size: cells, flip-flops, RAM macros, area | | 305,635, 38,811, 67, 177,848 um2 | `make synth` |
+| Tests | all pass | 237 passed, 0 failed, no known issues, in the simulator in a clean-clone run of `.ci/run` on the final RTL and testbenches (184 of the home node, 50 of the L2's top, 3 of the L2's snoop unit); the home node's 184 in Verilator under `make coverage` and the L2's 53 under `make test-l2-verilator`, all passed | `make test`, `make coverage`, `make test-l2-verilator` |
+| Line coverage of `rtl/` | at least 90% | 99.3% (3,140 of 3,163), in the same run | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | 98.0% (1,178 of 1,202) | `make coverage` |
+| Cover points of the test plan | none at zero | 278 of 278 reached | `make coverage` |
 | Formal proofs | every proof passes | 9 passed, every one complete (`prove`), the ingress hazard proof by induction, in the clean-clone run of `.ci/run`; see `doc/formal.rst` | `make formal` |
-| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 27 killed, 2 proved equivalent, 1 waived; m037 killed in a run of its row alone, the others in the same run | `make mutants` |
+| Mutants | every row killed, proved equivalent or waived (at most two) | 30 rows: 27 killed, 2 proved equivalent, 1 waived, in the same run | `make mutants` |
 | Protocol models | no error | home node: every run of the message model passes and every fault run fails as required; its pipeline model did not change and was not rerun. L2: every run of both models passes and each of the 13 fault runs fails as required (14 minutes on four threads). See the model notes for sizes, cuts and run times | `make model` (outside CI) |
 
 The plain throughput test confines its lines to 128 of the 2,048 sets, so that part of the filter
@@ -191,28 +192,29 @@ The timing sign-off is the layout's WC and BC slack at 2.352 ns. The slack of th
 netlist in the table above takes an ideal clock and no buffering, and the estimate beside it adds
 wires, the clock tree and port buffers. Neither replaces the layout figures below.
 
-The steps of `make pnr` (both builds, `PNR_BUILDS` at its default) ran once more on the final RTL of
-the home node, in a clean clone of main, while the L2 was being built on the same machine. The small
-build is laid out whole. The large build is laid out with 1,024 filter sets (39 RAM macros) and
-every other size and width of the large configuration, because the whole block did not route:
-with the macros placed by `syn/macro_place.tcl` (halos on their pin sides, register files placed
-in rows facing the core) and the ports placed by `syn/io_pins.tcl`, the full size still ended with
-571 router DRC violations, all at the pin edges of two mirrored read-buffer register files. The
-register files are now all placed unmirrored, with a 22 um halo on their pin side (with 14 um the
-final RTL at 1,024 sets left 218 violations at the pin edge of one read-buffer file).
+The steps of `make pnr` ran on the final RTL of the home node, build by build. The small build is
+laid out whole and passes every step. The large build is laid out with 1,024 filter sets (39 RAM
+macros) and every other size and width of the large configuration, because the whole block did not
+route: with the macros placed by `syn/macro_place.tcl` (halos on their pin sides, register files
+placed unmirrored in rows facing the core) and the ports placed by `syn/io_pins.tcl`, the full size
+ended with 571 router DRC violations at the pin edges of two read-buffer register files. At 1,024
+filter sets the final RTL does not route cleanly either. With the register files' 22 um pin-side
+halo the router stopped with 291 violations (M4 shorts and spacing, all at the pin edge of one
+read-buffer file), and with a 30 um halo with 859 at the pin edges of three of them. The figures
+below are those of the 22 um run, which `syn/macro_place.tcl` keeps.
 
 | Layout figure, `make pnr` | Small build, whole | Large build, 1,024 filter sets |
 | --- | --- | --- |
-| Cells after layout, RAM macros | 153,460, 27 | 375,141, 39 |
-| Standard-cell area, core, utilization | 56,324 um2, 97,318 um2, 57.9% | 117,189 um2, 201,998 um2, 58.0% |
-| Routed nets, router DRC violations | 156,944 of 156,944, 0 | 381,780 of 381,780, 0 |
-| WC setup and hold slack at 2.352 ns | +479.6 ps, +57.3 ps | +187.9 ps, +48.2 ps |
-| BC setup and hold slack | +1064.3 ps, +10.7 ps | +930.3 ps, +14.5 ps |
-| Ports without a minimum and a maximum delay | 0 | 0 |
-| Routed netlist equal to the RTL | proved (3.1 min, 4.5 GiB) | not proven: ended undecided at its 90-minute budget with 19,420 compare points open (machine loaded); a second run of the step alone, see the known issues |
+| Cells after layout, RAM macros | 152,333, 27 | not reported (the final report stops at the shorts) |
+| Standard-cell area, core, utilization | 56,344 um2, 97,318 um2, 57.9% | 118,654 um2 after routing, 59% |
+| Routed nets, router DRC violations | 155,822 of 155,822, 0 | 291 violations left, the layout does not close |
+| WC setup and hold slack at 2.352 ns | +563.4 ps, +58.7 ps | not measured: extraction refuses a layout with shorts |
+| BC setup and hold slack | +1125.0 ps, +15.2 ps | not measured |
+| Ports without a minimum and a maximum delay | 0 | not measured |
+| Routed netlist equal to the RTL | proved (about 4 min, four threads) | proved for the netlist of the 22 um run (18 min, eight threads) |
 | Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized and routed netlist |
 | `top_random_bp_1` on the synthesized netlist | passed | not required |
-| Layout run time, peak memory | 6.9 min, 2.78 GiB | 65.8 min on a loaded machine, 6.58 GiB |
+| Layout run time, peak memory | 14.8 min on a loaded machine, 2.80 GiB | 27 min on a loaded machine, 6.0 GiB |
 
 The equivalence runs treat unknown values of the reference as free and do not check glitches on
 clocks and asynchronous clears, because the reference keeps the reset synchronizer as one register
@@ -221,26 +223,48 @@ delay of the clock tree.
 
 ## Known issues
 
-The home node is not yet called release 1.0. On its final RTL every step of `make pnr` passes in
-both builds (the large build at 1,024 filter sets) except one: the equivalence of the large build's
-routed netlist. `make coverage` and `make formal` pass, and no known issue of the home node is a
-data corruption or a hang.
+The home node is not yet called release 1.0. On its final RTL the small build passes every step
+of `make pnr`, but the large build's layout at 1,024 filter sets does not close (291 router DRC
+violations), so its timing is not measured and the large build is not signed off. `make coverage`
+and `make formal` pass. The one known hang of the home node needs a memory that never accepts a
+write of a line, and no known issue of the home node is a data corruption.
 
-- Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence, four
-  threads): not proven. The step is the one that stands in the way of release 1.0. In `make pnr`
-  it shared the machine with builds and simulations of the L2 (load 10 to 16 on 8 cores) and ended
-  undecided at its 90-minute budget with 19,420 compare points open, at a peak of 7.8 GiB. A second
-  run of the step alone (`make pnr-equivalence-large`) had not ended after 54 minutes (3,240 s of
-  its budget) when this work was landed, and shared the machine with a run of `.ci/run` for
-  most of that time. The layout and every other
-  step of that run passed with the figures above, and the small build's routed netlist was proved
-  equal in 3.1 minutes.
-
+- Layout of the large build at 1,024 filter sets (`make pnr`, step layout): the router leaves
+  291 DRC violations, all M4 shorts and spacing faults at the pin edge of one read-buffer register
+  file, with the 22 um pin-side halo of `syn/macro_place.tcl`. A 30 um halo left 859 at three
+  such edges. After these two runs the miss is listed. The final report stops at the shorts, so
+  the WC and BC slack and the port check of the large build were not measured. The router reports
+  the pins there as hemmed in by obstructions or supply wires, so a next step is to place the files
+  with their pin edges clear of the supply straps, or to repair the route in place.
+- Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence):
+  proved for the routed netlist of the 22 um run in 18 minutes with eight threads
+  (`make pnr-equivalence-large EQ_THREADS=8`), on a machine that also ran `.ci/run`. That netlist
+  comes from a layout with shorts, so the proof has to be repeated once the layout closes.
+- A line whose every write is answered with an error is written again after each response for
+  good, and its writeback entry and every request to the line wait for ever (hang). The interface
+  specification makes it a memory obligation to answer OKAY after a bounded number of errors,
+  because a bound on the rewrites would let a later read return the line's old data unpoisoned
+  (design review row 55). No test has a line that never takes a write.
 - Review findings whose own case no test reaches (`doc/design_review.rst`): a snoop answer checked
   in the cycle its timeout is found (row 48), a PUTX answered WB_STALE after its agent failed while
-  it waited (row 50), two dropped responses of one unit in one cycle (row 52), a slice reset with flits held
-  in the fabric (rows 43 and 53) and a timeout bound of 1 to 3 (row 54). Each is stated in the
-  interface specification.
+  it waited (row 50), two dropped responses of one unit in one cycle (row 52), a slice reset with
+  flits held in the fabric (rows 43 and 53), a timeout bound of 1 to 3 (row 54), CAP_SRC.IDX of an
+  AXI_WR event (row 58) and a drained memory port with a line that keeps failing (row 59).
+  Each is stated in the interface specification.
+- Rules of the specifications that no test checks: the cycles of the first credits and of
+  RREADY and BREADY after reset, a write of SNP_TIMEOUT while waits run (a bound of 0 included),
+  and INJ_CTRL.ARM written during the initialization sweep. The W1C sweep of ERR_STATUS against
+  an event uses class RSP_DROP only.
+- Gaps of the specification found while writing it down: recovery answers that agents may not
+  send (QRY_M or QRY_E beside QRY_S answers, or two owners) are rebuilt as O with the first owner
+  kept, and a snoop whose flits all went unsent, because every destination had failed, starts its
+  timer with no flit on the port. Neither is stated.
+- The testbench's write-order check pairs a write with a writeback whose data it saw on DAT in, so
+  a write of other data, or data from an agent that the testbench has marked dead, is left out
+  rather than flagged (each test prints how many it left out). Its check that no read of a line
+  leaves while a write of it is unanswered sees only writes already on AW, and a read issued while
+  the write still waits inside the buffer is caught by the data and poison checks alone. The
+  stalled-rewrite tests reach their meeting cycle in about one round in ten.
 - Forwarded data that a failed owner sends late can only be told apart by the requester. The
   interface specification makes this an agent obligation (a requester whose request ended with a
   poisoned DAT holds that transaction id back), and the testbench's agents neither delay forwarded
@@ -249,16 +273,17 @@ data corruption or a hang.
   entry that its filler traffic cycled. It fails, rather than passing silently, if a change of the
   RTL moves that choice.
 - Timing: the synthesized netlist timed with an ideal clock and no buffering misses 2.352 ns in
-  both builds (`make synth`, small -199.2 ps, large -163.5 ps), against the target of 0 or more in
+  both builds (`make synth`, small -125.1 ps, large -293.7 ps), against the target of 0 or more in
   the results table. It moves by up to about 200 ps between synthesis runs of similar RTL. The
   synthesis estimate with wires and buffering meets in both builds, and the layout, which is the
-  timing sign-off, meets at WC and BC in both builds.
+  timing sign-off, meets at WC and BC in the small build. The large build's layout timing was not
+  measured (see above).
 - Layout of the large build at full size: with the macro placement of `syn/macro_place.tcl` it did
   not route (571 router DRC violations at 57.4% utilization, earlier 268 at 55% with the stock
   placer), so the large build is laid out with 1,024 filter sets, as the requirements allow past
   40,000 cells. The full size with the register files unmirrored and their wider halo was not
   tried.
-- The message model runs took 5 to 14.4 minutes each on a heavily loaded machine this round (3.5
+- The message model's last runs took 5 to 14.4 minutes each on a heavily loaded machine (3.5
   minutes or less on an idle one), and were not cut below their earlier depth bounds
   (`doc/model_messages.rst`).
 - The hazard proof closes by induction with one solver in about four to five minutes; the other
