@@ -579,8 +579,8 @@ Findings
      - specification gap
      - None in the RTL. The order now applies to first writes, a poisoned write that the home
        makes goes ahead of DAT-in data that completes in the same cycle, a held first write holds
-       the later ones, and rewrites go ahead of first writes not yet presented, in the order of
-       their B responses.
+       the later ones, and rewrites go in the order of their B responses. The order of a
+       rewrite and the first writes of other lines is free.
      - ``top_wb_order_binv``, ``top_wb_order_expiry`` and their large copies (race counter
        ``poison_fill_meets_din``), ``top_wb_order_random``; the write order check of every test
    * - 58

@@ -506,10 +506,9 @@ AWID 0, and WSTRB is all ones. The address is the full PA of the line with bits 
 First writes are issued in the order their data became complete. The data of a poisoned write
 that the home makes itself (after a timeout, or for a line of a failed owner) is complete when the
 home decides to write it, and when that is the cycle in which DAT-in data completes, the poisoned
-write goes first. A first write held
-behind an older write of its line holds every later first write. A rewrite after a write error
-goes ahead of every first write not yet presented on AW, and rewrites go in the order of their B
-responses.
+write goes first. A first write held behind an older write of its line holds every later first
+write. Rewrites go in the order of their B responses. The order of a rewrite and the first writes
+of other lines is free.
 
 * RUSER (1 bit per beat) marks poisoned read data. An RRESP other than OKAY also poisons the line.
   Either makes both DAT-out beats to the requester poisoned, and an RRESP error is logged.
