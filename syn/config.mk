@@ -29,9 +29,12 @@ export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY = 0.65
 
 # The large build places its register files by hand, gives every macro a wide halo on its pin
-# side, and puts the ports on the sides of the units that use them.
+# side, sets every macro's pins on the routing grid, checks that after the supply grid, and
+# puts the ports on the sides of the units that use them.
 ifeq ($(PNR_BUILD),large)
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/macro_place.tcl
+export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/macro_align.tcl
+export POST_PDN_TCL = $(PROJECT_DIR)/syn/macro_check.tcl
 export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/io_pins.tcl
 endif
 

@@ -2,7 +2,8 @@
 # 6 pins to the micron. The pin side gets a wide halo so that the router has room to turn
 # the pins' wires, and the macro placer keeps that halo on the pin side when it flips a
 # macro. The register files are placed by hand, because the macro placer put one against
-# the die edge, where its pins could not be reached.
+# the die edge, where its pins could not be reached. After the macro placer every macro is
+# set on the routing grid (macro_align.tcl).
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -13,8 +14,6 @@ set core_uy [expr {double([$core yMax]) / $dbu}]
 
 set pin_halo 10.0
 set side_halo 2.0
-# The register files' pin edges need more room than the RAMs': with 14 um the router left
-# shorts at the pin edge of one read-buffer file.
 set file_pin_halo 22.0
 set file_top_gap 24.0
 
