@@ -36,6 +36,10 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/macro_place.tcl
 export POST_MACRO_PLACE_TCL = $(PROJECT_DIR)/syn/macro_align.tcl
 export POST_PDN_TCL = $(PROJECT_DIR)/syn/macro_check.tcl
 export IO_CONSTRAINTS = $(PROJECT_DIR)/syn/io_pins.tcl
+# At a density of 0.65 the hold repair after global routing found the rows packed next to the
+# port registers and stopped short. A lower density and a 20 ps hold margin leave it room.
+export PLACE_DENSITY = 0.60
+export HOLD_SLACK_MARGIN = 20
 endif
 
 # STEPS
