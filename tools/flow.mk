@@ -53,11 +53,14 @@ FLOW_TOOLS := gatesyn poppy laypnr eqcheck
 # The stock flow copies the synthesis netlist and SDC in its synth step, and the second
 # call marks both copies old (-o) so that no later step runs synthesis again. The stock
 # scripts do not read PNR_ALIGN_VIRTUAL_CLOCKS, so a floorplan hook has the virtual clock of
-# the port delays follow the insertion delay of the tree from there on.
+# the port delays follow the insertion delay of the tree from there on. The large build also
+# repairs its routed design on extracted parasitics (route_repair.tcl).
 LAYOUT_EXE := $(shell command -v laypnr)
 PNR_CORES ?= 4
+PNR_ROUTE_REPAIR_BUILDS := large
 layout_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
   OPENROAD_EXE=$(LAYOUT_EXE) NUM_CORES=$(PNR_CORES) POST_FLOORPLAN_TCL=$(CURDIR)/tools/align_clocks.tcl \
+  $(if $(filter $(1),$(PNR_ROUTE_REPAIR_BUILDS)),POST_DETAIL_ROUTE_TCL=$(CURDIR)/tools/route_repair.tcl) \
   PNR_BUILD=$(1) WORK_HOME=$(CURDIR)/$(2) PNR_SYNTH_DIR=$(CURDIR)/$(3)
 layout_results = $(CURDIR)/$(2)/results/asap7/$(TOP)_$(1)/base
 
