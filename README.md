@@ -192,29 +192,29 @@ The timing sign-off is the layout's WC and BC slack at 2.352 ns. The slack of th
 netlist in the table above takes an ideal clock and no buffering, and the estimate beside it adds
 wires, the clock tree and port buffers. Neither replaces the layout figures below.
 
-The steps of `make pnr` ran on the final RTL of the home node, build by build. The small build is
-laid out whole and passes every step. The large build is laid out with 1,024 filter sets (39 RAM
-macros) and every other size and width of the large configuration, because the whole block did not
-route: with the macros placed by `syn/macro_place.tcl` (halos on their pin sides, register files
-placed unmirrored in rows facing the core) and the ports placed by `syn/io_pins.tcl`, the full size
-ended with 571 router DRC violations at the pin edges of two read-buffer register files. At 1,024
-filter sets the final RTL does not route cleanly either. With the register files' 22 um pin-side
-halo the router stopped with 291 violations (M4 shorts and spacing, all at the pin edge of one
-read-buffer file), and with a 30 um halo with 859 at the pin edges of three of them. The figures
-below are those of the 22 um run, which `syn/macro_place.tcl` keeps.
+The steps of `make pnr` ran on the final RTL of the home node, build by build, and both builds
+pass every step. The small build is laid out whole. The large build is laid out with 1,024 filter
+sets (39 RAM macros) and every other size and width of the large configuration, because the whole
+block did not route (see Known issues). Its register files are placed by `syn/macro_place.tcl`
+(halos on the macros' pin sides, files unmirrored in rows facing the core), and
+`syn/macro_align.tcl` then sets every macro on the routing grid: pins on M4 tracks, the pin column
+midway between two M5 tracks with the inner one blocked, and the pin edge at least 1 um from the M5
+supply stripes. `syn/macro_check.tcl` stops the layout if a macro breaks these rules. The large
+build places its cells at a density of 0.60, repairs hold with a 20 ps margin, repairs its routed
+design once more on extracted parasitics, and has its ports placed by `syn/io_pins.tcl`.
 
 | Layout figure, `make pnr` | Small build, whole | Large build, 1,024 filter sets |
 | --- | --- | --- |
-| Cells after layout, RAM macros | 152,333, 27 | not reported (the final report stops at the shorts) |
-| Standard-cell area, core, utilization | 56,344 um2, 97,318 um2, 57.9% | 118,654 um2 after routing, 59% |
-| Routed nets, router DRC violations | 155,822 of 155,822, 0 | 291 violations left, the layout does not close |
-| WC setup and hold slack at 2.352 ns | +563.4 ps, +58.7 ps | not measured: extraction refuses a layout with shorts |
-| BC setup and hold slack | +1125.0 ps, +15.2 ps | not measured |
-| Ports without a minimum and a maximum delay | 0 | not measured |
-| Routed netlist equal to the RTL | proved (about 4 min, four threads) | proved for the netlist of the 22 um run (18 min, eight threads) |
+| Cells after layout, RAM macros | 152,333, 27 | 400,450, 39 |
+| Area of cells and macros, core, utilization | 56,344 um2, 97,318 um2, 57.9% | 119,176 um2, 202,703 um2, 58.8% |
+| Routed nets, router DRC violations | 155,822 of 155,822, 0 | 407,091 of 407,091, 0 |
+| WC setup and hold slack at 2.352 ns | +563.4 ps, +58.7 ps | +96.9 ps, +57.6 ps |
+| BC setup and hold slack | +1125.0 ps, +15.2 ps | +885.5 ps, +21.6 ps |
+| Ports without a minimum and a maximum delay | 0 | 0 |
+| Routed netlist equal to the RTL | proved (about 4 min, four threads) | proved (6.4 min, eight threads, `EQ_THREADS=8`) |
 | Control outputs known after reset from unknown state | synthesized and routed netlist | synthesized and routed netlist |
 | `top_random_bp_1` on the synthesized netlist | passed | not required |
-| Layout run time, peak memory | 14.8 min on a loaded machine, 2.80 GiB | 27 min on a loaded machine, 6.0 GiB |
+| Layout run time, peak memory | 14.8 min on a loaded machine, 2.80 GiB | 14.2 min on a loaded machine (eight threads), 6.1 GiB |
 
 The equivalence runs treat unknown values of the reference as free and do not check glitches on
 clocks and asynchronous clears, because the reference keeps the reset synchronizer as one register
@@ -223,23 +223,11 @@ delay of the clock tree.
 
 ## Known issues
 
-The home node is not yet called release 1.0. On its final RTL the small build passes every step
-of `make pnr`, but the large build's layout at 1,024 filter sets does not close (291 router DRC
-violations), so its timing is not measured and the large build is not signed off. `make coverage`
-and `make formal` pass. The one known hang of the home node needs a memory that never accepts a
-write of a line, and no known issue of the home node is a data corruption.
+This is release 1.0 of the home node. Both builds pass every step of `make pnr` on its final RTL,
+and `make coverage` and `make formal` pass. No known issue of the home node is a data corruption.
+The one known hang needs a memory that never accepts a write of a line, which the interface
+specification does not allow.
 
-- Layout of the large build at 1,024 filter sets (`make pnr`, step layout): the router leaves
-  291 DRC violations, all M4 shorts and spacing faults at the pin edge of one read-buffer register
-  file, with the 22 um pin-side halo of `syn/macro_place.tcl`. A 30 um halo left 859 at three
-  such edges. After these two runs the miss is listed. The final report stops at the shorts, so
-  the WC and BC slack and the port check of the large build were not measured. The router reports
-  the pins there as hemmed in by obstructions or supply wires, so a next step is to place the files
-  with their pin edges clear of the supply straps, or to repair the route in place.
-- Equivalence of the large build's routed netlist with its RTL (`make pnr`, step equivalence):
-  proved for the routed netlist of the 22 um run in 18 minutes with eight threads
-  (`make pnr-equivalence-large EQ_THREADS=8`), on a machine that also ran `.ci/run`. That netlist
-  comes from a layout with shorts, so the proof has to be repeated once the layout closes.
 - A line whose every write is answered with an error is written again after each response for
   good, and its writeback entry and every request to the line wait for ever (hang). The interface
   specification makes it a memory obligation to answer OKAY after a bounded number of errors,
@@ -276,13 +264,12 @@ write of a line, and no known issue of the home node is a data corruption.
   both builds (`make synth`, small -125.1 ps, large -293.7 ps), against the target of 0 or more in
   the results table. It moves by up to about 200 ps between synthesis runs of similar RTL. The
   synthesis estimate with wires and buffering meets in both builds, and the layout, which is the
-  timing sign-off, meets at WC and BC in the small build. The large build's layout timing was not
-  measured (see above).
+  timing sign-off, meets at WC and BC in both builds.
 - Layout of the large build at full size: with the macro placement of `syn/macro_place.tcl` it did
   not route (571 router DRC violations at 57.4% utilization, earlier 268 at 55% with the stock
   placer), so the large build is laid out with 1,024 filter sets, as the requirements allow past
-  40,000 cells. The full size with the register files unmirrored and their wider halo was not
-  tried.
+  40,000 cells. The full size was not tried with the routing-grid rule of `syn/macro_align.tcl`,
+  which mended the faults at the read-buffer pin edges at 1,024 filter sets.
 - The message model's last runs took 5 to 14.4 minutes each on a heavily loaded machine (3.5
   minutes or less on an idle one), and were not cut below their earlier depth bounds
   (`doc/model_messages.rst`).
