@@ -145,7 +145,7 @@ make lint test elab
   `dv/gate/`, and for the small build one top-level test on the synthesized netlist (outside CI,
   `PNR_BUILDS` picks the builds). `tools/README.rst` names the tool of each step. The small build
   is laid out whole. The large build is laid out with 1,024 filter sets instead of 2,048 (define
-  `WF_LAYOUT_SF_SETS`, set only by the layout steps), because the whole block did not route. It
+  `WF_LAYOUT_SF_SETS`, set only by the layout steps), for the reason given in the known issues. It
   keeps 64 agents, 64 trackers, 16 ways and every datapath width, and has 39 RAM macros instead of
   67. `make synth` always synthesizes and times the full size.
 
@@ -194,8 +194,8 @@ wires, the clock tree and port buffers. Neither replaces the layout figures belo
 
 The steps of `make pnr` ran on the final RTL of the home node, build by build, and both builds
 pass every step. The small build is laid out whole. The large build is laid out with 1,024 filter
-sets (39 RAM macros) and every other size and width of the large configuration, because the whole
-block did not route (see Known issues). Its register files are placed by `syn/macro_place.tcl`
+sets (39 RAM macros) and every other size and width of the large configuration (see Known issues
+for the full size). Its register files are placed by `syn/macro_place.tcl`
 (halos on the macros' pin sides, files unmirrored in rows facing the core), and
 `syn/macro_align.tcl` then sets every macro on the routing grid: pins on M4 tracks, the pin column
 midway between two M5 tracks with the inner one blocked, and the pin edge at least 1 um from the M5
@@ -265,11 +265,14 @@ specification does not allow.
   the results table. It moves by up to about 200 ps between synthesis runs of similar RTL. The
   synthesis estimate with wires and buffering meets in both builds, and the layout, which is the
   timing sign-off, meets at WC and BC in both builds.
-- Layout of the large build at full size: with the macro placement of `syn/macro_place.tcl` it did
-  not route (571 router DRC violations at 57.4% utilization, earlier 268 at 55% with the stock
-  placer), so the large build is laid out with 1,024 filter sets, as the requirements allow past
-  40,000 cells. The full size was not tried with the routing-grid rule of `syn/macro_align.tcl`,
-  which mended the faults at the read-buffer pin edges at 1,024 filter sets.
+- Layout of the large build at full size: before the routing-grid rule of `syn/macro_align.tcl`
+  it did not route (571 router DRC violations at the pin edges of two read-buffer files at 57.4%
+  utilization, earlier 268 at 55% with the stock placer), so `make pnr` lays out the large build
+  with 1,024 filter sets, as the requirements allow past 40,000 cells. One trial layout of the full
+  size with the scripts and settings of `make pnr` has since closed (405,489 cells, 67 macros, 0
+  router DRC violations, WC +192.1 / +51.6 ps and BC +861.0 / +19.3 ps setup and hold, every port
+  timed), but its equivalence and reset checks were not run, and `make pnr` was not moved to the
+  full size.
 - The message model's last runs took 5 to 14.4 minutes each on a heavily loaded machine (3.5
   minutes or less on an idle one), and were not cut below their earlier depth bounds
   (`doc/model_messages.rst`).
